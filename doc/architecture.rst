@@ -1,0 +1,180 @@
+Architecture
+============
+
+Vireo-PTP is a time-transfer core for one 1000BASE-X port. One design serves
+both roles. A master sends Sync, Follow_Up, Announce and calibration Signaling
+messages and answers Delay_Req. A slave takes time from the master, measures
+the link and steers its own oscillator until its reference clock edges and its
+time of day line up with the master's. Coarse time comes from IEEE 1588
+exchanges and fine time from a DDMTD phase detector that compares the
+recovered receive clock with the local reference clock.
+
+Block diagram
+-------------
+
+::
+
+                 +------------------------------ vp_top ------------------------------+
+   GMII-16 rx -->| vp_mac rx --[async fifo]--> vp_mac ref --> vp_ptp --> vp_cal --> vp_servo --> vp_osc |--> SPI DACs
+   GMII-16 tx <--| vp_mac tx <------------------------------- vp_ptp      ^            |   |           |
+                 |     ^ tod, phase                                        |            |   v           |
+                 |   vp_tod <------------------------ step ----------------+------------+ vp_tod -> pps_o|
+   clk_rx, clk_ref -> vp_dmtd (helper domain) --> samples ----------------> vp_servo                    |
+   APB4 -------->| vp_csr: registers, counters, interrupts (all units)                                 |--> irq_o
+                 +-------------------------------------------------------------------------------------+
+
+Clock domains
+-------------
+
+========  ==========================  ===============  ==============================================
+Domain    Clock                       Source           Logic
+========  ==========================  ===============  ==============================================
+ref       62.5 MHz                    local VCXO       transmit MAC, PTP engine, time of day,
+                                                       calibration, servo, oscillator control,
+                                                       registers
+rx        62.5 MHz                    recovered clock  receive MAC up to the receive FIFO, bit slide
+                                                       and sync capture
+dmtd      62.5 x N/(N+1) MHz          helper VCXO      samplers, deglitchers, tag counters, unwrap
+                                                       and averaging
+========  ==========================  ===============  ==============================================
+
+N is 2 to the power ``VP_DMTD_LOG2`` (10 to 14). The shipped build uses 14, so
+one phase step is 16 ns / 16384 = 0.977 ps. The closed-loop tests use 10.
+
+Each domain has its own active-low asynchronous reset input, combined with the
+power-on reset and released through ``vp_rst_sync`` in its own domain. The
+power-on reset is also synchronized into the ref domain on its own, and only it
+reaches the DAC output stage of vp_osc.
+
+Units
+-----
+
+========  ===========  ===============================================================
+Unit      Domains      Job
+========  ===========  ===============================================================
+vp_mac    rx, ref      GMII-16 receive and transmit, FCS, length checks, start-of-frame
+                       timestamps, receive FIFO, link state and bit slide
+vp_ptp    ref          parser, builder and scheduler, master and slave protocol state,
+                       timeouts, exchange assembler
+vp_tod    ref          time of day, steps, frequency trim, PPS output, external PPS
+                       capture, 10 MHz level sampling
+vp_dmtd   dmtd, ref    samplers, deglitchers, tag counters, unwrap, slip flags,
+                       averaging, crossing of samples to ref
+vp_cal    ref          delay and offset arithmetic, asymmetry, median filter, outlier
+                       rejection, phase setpoint
+vp_servo  ref          helper, frequency and phase loops on one multiplier, state machine,
+                       step requests
+vp_osc    ref          clamp and slew limit, holdover average, two SPI masters
+vp_csr    ref          APB4 slave, configuration, status, counters, interrupts
+========  ===========  ===============================================================
+
+Signals between units
+---------------------
+
+All of these are in the ref domain unless noted. Timestamps are 94 bits wide,
+``{seconds[47:0], nanoseconds[29:0], fraction[15:0]}``, with the nanosecond
+field always below 10^9 and the fraction in 2^-16 ns. A signed difference is a
+two's complement count of 2^-16 ns (64 bits, or 48 bits for a step's
+sub-second part). Values that go with a one-cycle valid pulse hold until the
+next pulse.
+
+Time of day (vp_tod to all)
+  ``tod_sec``, ``tod_ns``, ``tod_frac`` are registered and give, during a
+  cycle, the time of the rising ref edge that started the cycle.
+  ``tod_step_epoch`` increments (modulo 256) in the cycle in which a step or
+  set is applied, together with a one-cycle ``tod_stepped`` pulse.
+
+Step (vp_servo to vp_tod)
+  ``step_req`` is held high with ``step_sec`` (signed seconds) and
+  ``step_sub`` (signed 2^-16 ns, magnitude below 10^9 x 2^16) until the
+  one-cycle ``step_ack``. The time of day then moves by exactly
+  ``step_sec`` s plus ``step_sub`` within four cycles of the request, and the
+  acknowledge comes in the cycle in which the new time first shows.
+
+Link (vp_mac to all)
+  ``link_up`` is high while the PCS sync input is high, the rx clock is alive
+  and the rx domain is out of reset. ``link_epoch`` increments in the cycle in
+  which ``link_up`` rises, and ``link_bitslide`` takes the bit slide latched
+  in the rx domain at the rise of sync in the same cycle. Both then hold until
+  the next rise.
+
+Receive stream (vp_mac to vp_ptp)
+  At most one 16-bit word per cycle on ``rx_valid``, with no backpressure and
+  possible idle cycles inside a frame. ``rx_data[7:0]`` is the earlier octet.
+  A frame runs from the word with ``rx_sof`` (destination address octets 0
+  and 1) to the word with ``rx_eof``, which carries ``rx_status`` and, when
+  ``rx_last_one`` is high, only one valid octet in ``rx_data[7:0]``. The FCS is
+  removed. ``rx_fnum`` comes with ``rx_sof`` and numbers frames by SFD,
+  modulo 16. Every frame that had an SFD is delivered, whatever its status.
+
+Receive timestamp (vp_mac to vp_ptp)
+  One ``rx_ts_valid`` pulse per SFD, with ``rx_ts_fnum`` equal to the frame's
+  ``rx_fnum``, presented no later than the frame's ``rx_sof`` word. It carries
+  the time at which the octet after the SFD began at the GMII-16 interface:
+  the rx clock edge that presented the SFD word plus 8 ns for an SFD in lane
+  0 and 16 ns for an SFD in lane 1. ``rx_ts_coarse`` is set when no valid
+  averaged phase of the current link epoch was available and the stamp is only
+  known to a ref cycle. ``rx_ts_step_epoch`` and ``rx_ts_link_epoch`` are the
+  epochs in force at the capture.
+
+Transmit stream (vp_ptp to vp_mac)
+  Valid/ready. A frame starts with a word carrying ``tx_sof`` and
+  ``tx_tag``. Once its first word is accepted, ``tx_ready`` stays high until
+  the ``tx_eof`` word is accepted and the source presents a word in every
+  cycle. The frame runs from the destination address to the end of the PTP
+  message, with ``tx_last_one`` marking a last word of one octet. vp_mac adds
+  preamble, SFD, padding to 64 octets and FCS, and keeps a 12-octet gap.
+
+Transmit timestamp (vp_mac to vp_ptp)
+  One ``tx_ts_valid`` pulse per frame sent, with the frame's tag, within
+  eight cycles of the SFD leaving. Its time uses the rule of the receive
+  timestamp on the ref edge that presented the SFD word, so it is exact.
+
+Averaged phase (vp_dmtd to vp_mac)
+  ``rx_avg`` is the delay from a rising ref edge to the next rising rx edge,
+  in units of 16 ns / 2^(LOG2 + 4) (DDMTD steps with four fraction bits).
+  ``rx_avg_valid`` is high only while the average holds 2^k samples all taken
+  after the current link-up and while the helper is locked, and
+  ``rx_avg_epoch`` gives the link epoch that the average belongs to.
+
+Per-beat samples (vp_dmtd to vp_servo)
+  One ``smp_valid`` pulse per ref-channel beat. ``smp_ref_tag`` is the tag of
+  the ref channel's edge and ``smp_ref_period`` the helper cycles since the
+  previous one (N when the helper is on frequency). ``smp_rx_phase`` is the
+  rx-to-ref phase, ``(rx tag - nearest ref tag) mod N``, in DDMTD steps, with
+  ``smp_rx_ok`` high when the rx channel gave an edge in this beat, and
+  ``smp_rx_period`` the rx channel's own beat period. ``smp_ext_*`` is the
+  same for the 10 MHz channel, whose phase is modulo 4 ns (values 0 to
+  N/4 - 1) and whose ``smp_ext_ok`` marks the samples that carry a new ext
+  measurement. A slip flag marks a missing or doubled edge in that beat.
+
+Exchange record (vp_ptp to vp_cal)
+  Valid/ready, stable while waiting. ``t1`` is the master's Sync transmit
+  time, ``t2`` the local Sync receive time, ``t3`` the local Delay_Req
+  transmit time, ``t4`` the master's Delay_Req receive time. ``cf_ms`` is the
+  sum of the Sync and Follow_Up correction fields and ``cf_sm`` that of the
+  Delay_Resp. ``peer_dtx``, ``peer_drx`` and ``peer_slide`` come from the
+  calibration TLV of the record's master epoch.
+
+Calibration result (vp_cal to vp_servo)
+  One ``cal_valid`` pulse per record that passed the outlier check, or one
+  ``cal_reject`` pulse for an outlier. With ``cal_offset_large`` low,
+  ``cal_offset_sub`` is the whole offset (local minus master time) as a
+  signed 64-bit count and ``cal_offset_sec`` is zero. With it high, the offset
+  is ``cal_offset_sec`` seconds plus ``cal_offset_sub``.
+  ``cal_cycle_phase`` is ``{t3.ns[3:0], t3.frac} - {t1.ns[3:0], t1.frac}``
+  modulo 2^20, the difference of the two time scales inside one ref cycle.
+  ``cal_setpoint`` is ``delay_ms`` modulo 16 ns in DDMTD steps, the rx phase
+  at which local and master ref edges coincide. ``cal_setpoint_upd`` pulses
+  whenever it changes, also when the own bit slide changes.
+
+DAC requests (vp_servo to vp_osc)
+  A ``loc_req`` or ``hlp_req`` pulse with its code. A higher code raises the
+  oscillator's frequency. vp_osc returns the last code loaded into each
+  shifter and, per DAC, whether that load was limited upward or downward by
+  the clamp or the slew limit. ``srv_track`` is high while the servo tracks,
+  and vp_osc then updates the holdover average from each local load.
+
+Events (all to vp_csr)
+  Single-cycle pulses, gathered in ``vp_top`` into the counter and interrupt
+  event vectors in the order of ``vp_regs.vh``.
