@@ -1,0 +1,53 @@
+# Vireo-PTP build and check targets
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+TOP        := vp_top
+BUILDS     := default slave
+FLIST_default := rtl/vp_default.f
+FLIST_slave   := rtl/vp_slave.f
+BENCHES    ?= $(sort $(dir $(wildcard dv/units/*/runs dv/top/*/runs)))
+MODEL_SRCS := $(filter-out dv/model/vp_model_dpi.c,$(wildcard dv/model/vp_model*.c)) dv/model/test_model.c
+
+.PHONY: all ci lint test elab model synth coverage formal mutants pnr clean model-test
+
+all: ci
+
+ci: lint elab mutants test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(FLIST_$*)
+	slang --quiet --top $(TOP) -f $(FLIST_$*)
+	@echo "lint $*: clean"
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p build/elab
+	yosys -q -l build/elab/$*.log -c syn/elab.tcl -- $(FLIST_$*) $(TOP)
+	@echo "elab $*: clean"
+
+model-test:
+	mkdir -p build/model
+	cc -O2 -std=c11 -Wall -Werror $(MODEL_SRCS) -lz -lm -o build/model/test_model
+	build/model/test_model
+
+test: model-test
+	dv/run_all $(BENCHES)
+
+model:
+	bash dv/model/murphi/run.sh
+
+mutants:
+	bash dv/mutants/run_mutants.sh
+
+synth:
+	bash syn/run_synth.sh
+
+coverage formal pnr:
+	@echo "make $@: not built yet (see the known issues in README.md)"; exit 1
+
+clean:
+	rm -rf build

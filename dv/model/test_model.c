@@ -1,0 +1,1022 @@
+#include <inttypes.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <zlib.h>
+
+#include "vp_model.h"
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char *name, const char *detail)
+{
+  if (ok) {
+    passed++;
+    printf("ok   %s\n", name);
+  } else {
+    failed++;
+    printf("FAIL %s %s\n", name, detail ? detail : "");
+  }
+}
+
+static void check_i64(const char *name, int64_t seen, int64_t expected)
+{
+  char detail[96];
+
+  snprintf(detail, sizeof(detail), "seen %" PRId64 " expected %" PRId64, seen, expected);
+  check(seen == expected, name, detail);
+}
+
+// fixed-seed generator so that every run checks the same values
+static uint64_t rng_state = 0x9E3779B97F4A7C15ull;
+
+static uint64_t rng(void)
+{
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return rng_state;
+}
+
+typedef __int128 i128;
+
+static i128 ts_total(vp_ts_t ts)
+{
+  return ((i128)ts.sec * VP_NS_PER_SEC + ts.ns) * 65536 + ts.frac;
+}
+
+static vp_ts_t ts_from_total(i128 total)
+{
+  i128 range = (i128)VP_SUB_PER_SEC << VP_SEC_W;
+  i128 sub;
+
+  total %= range;
+  if (total < 0) {
+    total += range;
+  }
+  sub = total % VP_SUB_PER_SEC;
+  return vp_ts_make((uint64_t)(total / VP_SUB_PER_SEC), (uint32_t)(sub >> 16),
+                    (uint32_t)(sub & 0xFFFF));
+}
+
+static vp_ts_t random_ts(void)
+{
+  return vp_ts_make(rng() & VP_SEC_MASK, (uint32_t)(rng() % VP_NS_PER_SEC),
+                    (uint32_t)(rng() & 0xFFFF));
+}
+
+static int ts_equal(vp_ts_t a, vp_ts_t b)
+{
+  return a.sec == b.sec && a.ns == b.ns && a.frac == b.frac;
+}
+
+// crc
+
+static void test_crc(void)
+{
+  static const uint8_t check_string[] = "123456789";
+  uint8_t frame[1600];
+  int mismatches = 0;
+
+  check(vp_crc32(check_string, 9) == 0xCBF43926u, "crc check value", NULL);
+
+  for (int i = 0; i < 200; i++) {
+    size_t len = (size_t)(rng() % 1519);
+
+    for (size_t k = 0; k < len; k++) {
+      frame[k] = (uint8_t)rng();
+    }
+    if (vp_crc32(frame, len) != (uint32_t)crc32(0L, frame, (uInt)len)) {
+      mismatches++;
+    }
+  }
+  check(mismatches == 0, "crc equals zlib crc32 on 200 random frames", NULL);
+
+  for (size_t k = 0; k < 60; k++) {
+    frame[k] = (uint8_t)(k * 7);
+  }
+  vp_append_fcs(frame, 60);
+  check(frame[60] == (uint8_t)crc32(0L, frame, 60), "fcs low octet first", NULL);
+  check(vp_check_fcs(frame, 64), "fcs residue accepts a good frame", NULL);
+  frame[17] ^= 0x10;
+  check(!vp_check_fcs(frame, 64), "fcs residue rejects one flipped bit", NULL);
+}
+
+// timestamps
+
+static void test_time(void)
+{
+  vp_ts_t ts;
+  int bad;
+  uint32_t words[3];
+
+  ts = vp_ts_normalize(7, 999999999, 65536);
+  check(ts_equal(ts, vp_ts_make(8, 0, 0)), "normalize carries a fraction across a second", NULL);
+  ts = vp_ts_normalize(7, -1, 0);
+  check(ts_equal(ts, vp_ts_make(6, 999999999, 0)), "normalize borrows a nanosecond", NULL);
+  ts = vp_ts_normalize(0, 0, -1);
+  check(ts_equal(ts, vp_ts_make(VP_SEC_MASK, 999999999, 0xFFFF)),
+        "normalize wraps below zero seconds", NULL);
+  ts = vp_ts_normalize(3, 2999999999ll, 0);
+  check(ts_equal(ts, vp_ts_make(5, 999999999, 0)), "normalize two seconds of nanoseconds", NULL);
+
+  ts = vp_ts_add_step(vp_ts_make(10, 999999999, 0xFFFF), 0, 1);
+  check(ts_equal(ts, vp_ts_make(11, 0, 0)), "step of one unit rolls the second", NULL);
+  ts = vp_ts_add_step(vp_ts_make(10, 5, 0), -3, -(6ll << 16));
+  check(ts_equal(ts, vp_ts_make(6, 999999999, 0)), "negative step borrows a second", NULL);
+
+  bad = 0;
+  for (int i = 0; i < 2000; i++) {
+    vp_ts_t a = random_ts();
+    int64_t sec = vp_sext(rng(), VP_SEC_W);
+    int64_t sub = (int64_t)(rng() % (2 * VP_SUB_PER_SEC - 1)) - (VP_SUB_PER_SEC - 1);
+    vp_ts_t want = ts_from_total(ts_total(a) + (i128)sec * VP_SUB_PER_SEC + sub);
+
+    if (!ts_equal(vp_ts_add_step(a, sec, sub), want)) {
+      bad++;
+    }
+  }
+  check(bad == 0, "add_step matches 128-bit arithmetic on 2000 cases", NULL);
+
+  bad = 0;
+  for (int i = 0; i < 2000; i++) {
+    vp_ts_t a = random_ts();
+    int64_t delta = (int64_t)rng() >> (i % 40);
+    vp_ts_t b = ts_from_total(ts_total(a) - delta);
+
+    if (vp_ts_diff(a, b) != delta) {
+      bad++;
+    }
+  }
+  check(bad == 0, "same-clock diff matches 128-bit arithmetic on 2000 cases", NULL);
+
+  bad = 0;
+  for (int i = 0; i < 2000; i++) {
+    vp_ts_t a = random_ts();
+    vp_ts_t b = (i & 1) ? random_ts() : ts_from_total(ts_total(a) - (int64_t)(rng() >> 18));
+    int64_t sec;
+    int64_t sub;
+    int64_t joined;
+    i128 truth = ts_total(a) - ts_total(b);
+    i128 range = (i128)VP_SUB_PER_SEC << VP_SEC_W;
+
+    // truth taken as the nearest image modulo the 48-bit seconds range
+    if (truth >= range / 2) {
+      truth -= range;
+    }
+    if (truth < -range / 2) {
+      truth += range;
+    }
+    vp_ts_xdiff(a, b, &sec, &sub);
+    if ((i128)sec * VP_SUB_PER_SEC + sub != truth) {
+      bad++;
+    }
+    if (vp_ts_join(sec, sub, &joined) && (i128)joined != truth) {
+      bad++;
+    }
+  }
+  check(bad == 0, "cross-clock diff matches 128-bit arithmetic on 2000 cases", NULL);
+
+  ts = vp_ts_make(0x123456789ABCull, 999999999, 0xBEEF);
+  vp_ts_pack(ts, words);
+  check(words[0] == ((999999999u << 16) | 0xBEEF) &&
+            words[1] == ((999999999u >> 16) | (0x9ABCu << 14)) &&
+            words[2] == (uint32_t)(0x123456789ABCull >> 18),
+        "pack places sec, ns and frac in the 94-bit layout", NULL);
+  check(ts_equal(vp_ts_unpack(words), ts), "unpack inverts pack", NULL);
+}
+
+// oscillator control
+
+static void test_osc(void)
+{
+  vp_osc_t osc;
+  vp_osc_cfg_t cfg;
+  int hi;
+  int lo;
+  uint16_t code;
+
+  code = vp_osc_limit(0x9000, 0x8000, 0x0000, 0xFFFF, 0x100, &hi, &lo);
+  check(code == 0x8100 && hi && !lo, "slew limits upward and flags it", NULL);
+  code = vp_osc_limit(0x0100, 0x1100, 0x1000, 0xFFFF, 0x1000, &hi, &lo);
+  check(code == 0x1000 && !hi && lo, "clamp limits downward and flags it", NULL);
+  code = vp_osc_limit(0x80C0, 0x8080, 0x0000, 0x80A0, 0x1000, &hi, &lo);
+  check(code == 0x80A0 && hi, "clamp applies before slew", NULL);
+  code = vp_osc_limit(0x8010, 0x8000, 0x0000, 0xFFFF, 0x10, &hi, &lo);
+  check(code == 0x8010 && !hi && !lo, "a change of exactly the slew is not limited", NULL);
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.max[0] = cfg.max[1] = 0xFFFF;
+  cfg.slew[0] = cfg.slew[1] = 0x40;
+  cfg.hold_tau = 1;
+  vp_osc_reset(&osc, 0x8000, 0x8000);
+
+  // three writes inside one frame: only the last waits, and it is limited
+  // against the code last sent, not against the earlier requests
+  code = vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x80C0, 0);
+  check(code == 0x8040 && osc.dac[0].lim_hi, "fast requests move one slew per frame", NULL);
+
+  vp_osc_reset(&osc, 0x8000, 0x8000);
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8002, 1);
+  check(osc.avg == 0x80010000u && vp_osc_hold_avg(&osc) == 0x8001,
+        "holdover average moves half way at tau 1", NULL);
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8000, 0);
+  check(osc.avg == 0x80010000u, "holdover average holds outside track", NULL);
+  cfg.hold_tau = 2;
+  vp_osc_reset(&osc, 0x8000, 0x8000);
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x7FFF, 1);
+  check(osc.avg == 0x7FFFC000u && vp_osc_hold_avg(&osc) == 0x8000,
+        "holdover average shifts a negative difference arithmetically", NULL);
+  vp_osc_load(&osc, &cfg, VP_DAC_HLP, 0x7000, 1);
+  check(osc.avg == 0x7FFFC000u && osc.dac[1].last == 0x7FC0,
+        "helper loads leave the holdover average alone", NULL);
+}
+
+// servo arithmetic
+
+static uint32_t gain_word(uint32_t mant, uint32_t shift) { return mant | (shift << 16); }
+
+static void test_servo_arith(void)
+{
+  int64_t integ;
+  uint16_t code;
+  vp_step_t step;
+  int bad;
+
+  check_i64("gain 3 x 0x400 >> 10 is three codes", vp_servo_gain(3, gain_word(0x400, 10)),
+            3 * 65536);
+  check_i64("gain rounds 15/16 code up", vp_servo_gain(5, gain_word(3, 20)), 1);
+  check_i64("gain rounds -15/16 code down", vp_servo_gain(-5, gain_word(3, 20)), -1);
+  check_i64("gain rounds -1/2 unit towards plus", vp_servo_gain(-1, gain_word(8, 20)), 0);
+  check_i64("gain saturates at 40 bits", vp_servo_gain(0x7FFFFFFF, gain_word(0xFFFF, 0)),
+            (1ll << 39) - 1);
+  check_i64("gain saturates negative", vp_servo_gain(INT32_MIN, gain_word(0xFFFF, 0)),
+            -(1ll << 39));
+  check_i64("gain with shift 63 leaves one unit", vp_servo_gain(0x7FFFFFFF, gain_word(0xFFFF, 63)),
+            1);
+
+  // gain against a floating-point reference with round half up
+  bad = 0;
+  for (int i = 0; i < 5000; i++) {
+    int32_t error = (int32_t)(rng() >> (33 + i % 30)) * ((i & 1) ? -1 : 1);
+    uint32_t mant = (uint32_t)(rng() & 0xFFFF);
+    uint32_t shift = (uint32_t)(17 + rng() % 47);
+    i128 divisor = (i128)1 << (shift - 16);
+    i128 scaled = (i128)error * mant + divisor / 2;
+    i128 floor_q = scaled / divisor - ((scaled % divisor) < 0 ? 1 : 0);
+
+    if (floor_q > (1ll << 39) - 1) {
+      floor_q = (1ll << 39) - 1;
+    }
+    if (floor_q < -(1ll << 39)) {
+      floor_q = -(1ll << 39);
+    }
+
+    if (vp_servo_gain(error, gain_word(mant, shift)) != (int64_t)floor_q) {
+      bad++;
+    }
+  }
+  check(bad == 0, "gain matches a second division-based rounding on 5000 cases", NULL);
+
+  integ = 0;
+  code = vp_servo_loop(&integ, 10, gain_word(1, 0), gain_word(1, 4), 0x8000, 0, 0);
+  check(integ == 40960 && code == 0x800B, "loop: proportional 10 codes, integral 10/16", NULL);
+  code = vp_servo_loop(&integ, 10, gain_word(1, 0), gain_word(1, 4), 0x8000, 1, 0);
+  check(integ == 40960 && code == 0x800B, "anti-windup holds a limited-up integrator", NULL);
+  code = vp_servo_loop(&integ, -10, gain_word(1, 0), gain_word(1, 4), 0x8000, 1, 0);
+  check(integ == 0 && code == 0x7FF6, "anti-windup lets it move away from the limit", NULL);
+  integ = (1ll << 39) - 100;
+  code = vp_servo_loop(&integ, 1000, gain_word(1, 0), gain_word(1, 0), 0xF000, 0, 0);
+  check(integ == (1ll << 39) - 1 && code == 0xFFFF, "integrator saturates, code clamps", NULL);
+  integ = -(1ll << 30);
+  code = vp_servo_loop(&integ, 0, 0, 0, 0x1000, 0, 0);
+  check(code == 0, "code clamps at zero", NULL);
+
+  // step of five cycles plus a sub-cycle difference
+  vp_servo_step_of(0, 5 * (1ll << 20) + 1000, 0, 1000, &step);
+  check(step.cycles == 5 && step.sec == 0 && step.sub == -(5 * (1ll << 20) + 1000),
+        "step of 5 cycles and 1000 units", NULL);
+  vp_servo_step_of(0, 5 * (1ll << 20) + 1000, 0, (1u << 20) - 1000, &step);
+  check(step.cycles == 5 && step.sub == -(5 * (1ll << 20) - 1000),
+        "step uses the signed sub-cycle difference", NULL);
+  vp_servo_step_of(0, (1ll << 19) - 1, 0, 0, &step);
+  check(step.cycles == 0 && step.zero, "no step just under half a cycle", NULL);
+  vp_servo_step_of(0, 1ll << 19, 0, 0, &step);
+  check(step.cycles == 1 && step.sub == -(1ll << 20), "step at half a cycle rounds up", NULL);
+  vp_servo_step_of(0, 3 * VP_SUB_PER_SEC / 2, 0, 0, &step);
+  check(step.cycles == 93750000 && step.sec == -1 && step.sub == -VP_SUB_PER_SEC / 2,
+        "step of 1.5 s moves a second into step_sec", NULL);
+  vp_servo_step_of(-100, -VP_SUB_PER_SEC / 4, 1, 0, &step);
+  check(step.sec == 100 && step.sub == VP_SUB_PER_SEC / 4, "large offset steps its seconds", NULL);
+  vp_servo_step_of(0, 0, 0, 0, &step);
+  check(step.zero, "zero offset gives a zero step", NULL);
+}
+
+// servo state machine, stepped by hand
+
+static void servo_cfg_default(vp_servo_cfg_t *cfg)
+{
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->enable = 1;
+  cfg->hlp_kp = gain_word(0x400, 10);
+  cfg->hlp_ki = gain_word(0x400, 14);
+  cfg->freq_kp = gain_word(0x400, 10);
+  cfg->freq_ki = gain_word(0x400, 14);
+  cfg->phase_kp = gain_word(0x400, 10);
+  cfg->phase_ki = gain_word(0x400, 14);
+  cfg->lock_threshold = 4;
+  cfg->lock_count = 3;
+  cfg->settle_count = 2;
+  cfg->step_threshold = 786432;
+  cfg->step_count = 2;
+  cfg->freq_tol = 2;
+  cfg->slip_burst = 2;
+  cfg->slip_window = 4;
+  cfg->loc_nominal = 0x8000;
+  cfg->hlp_nominal = 0x8000;
+}
+
+static void servo_in_ideal(vp_servo_in_t *in, int log2)
+{
+  memset(in, 0, sizeof(*in));
+  in->ref_period = 1u << log2;
+  in->rx_ok = 1;
+  in->rx_period = 1u << log2;
+  in->dmtd_up = 1;
+  in->link_up = 1;
+  in->master_valid = 1;
+  in->rx_avg_valid = 1;
+  in->setpoint_valid = 1;
+  in->loc_last = 0x8000;
+  in->hlp_last = 0x8000;
+  in->hold_avg = 0x8000;
+}
+
+static void test_servo_fsm(void)
+{
+  vp_servo_t srv;
+  vp_servo_cfg_t cfg;
+  vp_servo_in_t in;
+  vp_servo_out_t out;
+  uint32_t evt = 0;
+  int n;
+
+  servo_cfg_default(&cfg);
+  vp_servo_init(&srv, 10, 1, 1);
+  servo_in_ideal(&in, 10);
+  in.hlp_last = 0x8010;
+
+  // first update leaves OFF without a request, loading I from the last code
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(!out.hlp_req && out.hlp_state == VP_HLP_FREQ && srv.i_hlp == 0x10 << 16,
+        "helper leaves OFF on the first enabled update", NULL);
+
+  // eight in-tolerance frequency updates hold the code at the last one
+  for (n = 0; n < 8; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(out.hlp_req && out.hlp_code == 0x8010 && out.hlp_state == VP_HLP_PHASE,
+        "helper goes to PHASE after 8 frequency updates", NULL);
+
+  // a phase error of 8 steps: 8 codes proportional, 0.5 code integral
+  in.ref_tag = (uint32_t)-8 & 0x3FF;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.hlp_code == 0x8010 + 8 + 1 && srv.i_hlp == (0x10 << 16) + 0x8000,
+        "helper phase loop output", NULL);
+  check(out.hlp_state == VP_HLP_PHASE, "helper stays in PHASE outside the threshold", NULL);
+
+  in.ref_tag = 0;
+  for (n = 0; n < 2; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(!out.hlp_locked, "helper not locked after 2 of 3 updates", NULL);
+  check(out.state == VP_SRV_WAIT_HELPER, "main waits for the helper", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.hlp_locked && !out.loc_req, "helper locks after LOCK.count updates", NULL);
+
+  // main frequency pull: rx period one count short asks for a lower code
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_FREQ && !out.loc_req, "main leaves WAIT_HELPER", NULL);
+  in.rx_period = (1u << 10) + 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.loc_req && out.loc_code == 0x7FFF, "main frequency loop output", NULL);
+  check_i64("main frequency integrator", srv.i_loc, -4096);
+
+  in.rx_period = 1u << 10;
+  in.setpoint_valid = 0;
+  for (n = 0; n < 8; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(out.state == VP_SRV_FREQ, "no SETTLE without a valid setpoint", NULL);
+  in.setpoint_valid = 1;
+  in.rx_ok = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(!out.loc_req && out.state == VP_SRV_FREQ, "a sample without rx_ok updates no loop", NULL);
+  in.rx_ok = 1;
+  for (n = 0; n < 7; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(out.state == VP_SRV_FREQ, "still FREQ after 7 good updates", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_SETTLE && srv.i_loc == ((int64_t)out.loc_code - 0x8000) * 65536,
+        "FREQ hands over to SETTLE with I loaded from the request", NULL);
+
+  // settle, then the step from a result taken after settling
+  in.setpoint = 100;
+  in.rx_phase = 100;
+  in.tod = vp_ts_make(50, 1000, 0);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_STEP, "SETTLE.count updates in threshold reach STEP", NULL);
+  in.cal_valid = 1;
+  in.offset_sub = 40 * (1ll << 20) + 77;
+  in.cycle_phase = 77;
+  in.cal_t2 = vp_ts_make(50, 1000, 0);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(!out.step_req && out.state == VP_SRV_STEP, "a result taken at the settle time is not used",
+        NULL);
+  in.cal_t2 = vp_ts_make(50, 1001, 0);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.step_req && out.step_sec == 0 && out.step_sub == -(40 * (1ll << 20) + 77),
+        "step request from the first later result", NULL);
+  vp_servo_step_ack(&srv);
+  in.cal_valid = 0;
+  check(srv.state == VP_SRV_TRACK, "step acknowledge enters TRACK", NULL);
+
+  // lock after LOCK.count updates in threshold
+  for (n = 0; n < 3; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(out.locked && out.track && (out.evt & (1u << VP_SRV_EVT_LOCK)), "TRACK locks", NULL);
+
+  // track step rule: two results beyond the threshold request a step
+  in.cal_valid = 1;
+  in.offset_sub = 20 * (1ll << 20);
+  in.cycle_phase = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(!out.step_req, "one large offset asks but does not step", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.step_req && out.step_sub == -20 * (1ll << 20), "second large offset steps", NULL);
+  vp_servo_step_ack(&srv);
+  in.offset_sub = 2 * (1ll << 20);
+  cfg.step_threshold = 3 << 20;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(!out.step_req, "offsets under the threshold with whole cycles do not step", NULL);
+  in.offset_sub = 3000;
+  in.cycle_phase = 3000;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.step_req && out.step_sub == -3000, "sub-cycle differences always step", NULL);
+  vp_servo_step_ack(&srv);
+  in.cal_valid = 0;
+
+  // link loss: holdover with the average code, then relock after a new epoch
+  in.link_up = 0;
+  in.hold_avg = 0x8123;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.holdover && !out.locked && (out.evt & (1u << VP_SRV_EVT_HOLDOVER)) &&
+            (out.evt & (1u << VP_SRV_EVT_UNLOCK)),
+        "link loss enters holdover", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.loc_req && out.loc_code == 0x8123, "holdover requests the average", NULL);
+  in.link_up = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.holdover, "holdover waits for a new link epoch", NULL);
+  in.link_epoch = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_RELOCK, "new link epoch starts relock", NULL);
+  for (n = 0; n < 3; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(out.state == VP_SRV_TRACK && out.locked, "relock returns to TRACK when locked", NULL);
+
+  // slip burst
+  in.rx_slip = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_TRACK && (out.evt & 1u), "one slip is reported", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.holdover, "SLIP.burst slips in the window enter holdover", NULL);
+  in.rx_slip = 0;
+
+  // dmtd down turns the helper off at once
+  vp_servo_force(&srv, &cfg, 0, 0, &evt);
+  check(srv.hlp_state == VP_HLP_OFF && (evt & (1u << VP_SRV_EVT_HLP_UNLOCK)),
+        "dmtd down turns the helper off", NULL);
+
+  // master without an external reference sends the nominal code once
+  cfg.role_master = 1;
+  vp_servo_init(&srv, 10, 1, 1);
+  servo_in_ideal(&in, 10);
+  for (n = 0; n < 1 + 8 + 3; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_FREE && out.loc_req && out.loc_code == 0x8000,
+        "master enters FREE with the nominal code", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(!out.loc_req, "FREE sends it only once", NULL);
+}
+
+// message codec
+
+static void codec_cfg_default(vp_codec_cfg_t *cfg)
+{
+  static const uint8_t mac[6] = {0x02, 0x56, 0x50, 0x00, 0x00, 0x02};
+
+  memset(cfg, 0, sizeof(*cfg));
+  memcpy(cfg->mac, mac, 6);
+  cfg->enable = 1;
+  cfg->clock_id = 0x025650FFFE000002ull;
+  cfg->port = 1;
+  cfg->tlv_org = 0x565054;
+  cfg->tlv_subtype = 1;
+}
+
+static int decode_again(vp_msg_t *msg, const vp_codec_cfg_t *cfg, vp_msg_t *out)
+{
+  uint8_t frame[256];
+  size_t len = vp_msg_encode(msg, frame);
+
+  return vp_msg_decode(frame, len, VP_RXST_GOOD, cfg, out);
+}
+
+static void test_codec(void)
+{
+  vp_codec_cfg_t cfg;
+  vp_codec_cfg_t master_cfg;
+  vp_msg_t msg;
+  vp_msg_t back;
+  uint8_t frame[256];
+  uint8_t *ptp = frame + 14;
+  size_t len;
+  int verdict;
+
+  codec_cfg_default(&cfg);
+  master_cfg = cfg;
+  master_cfg.master = 1;
+
+  // sync header octets
+  vp_msg_init(&msg, VP_MSG_SYNC, &cfg);
+  msg.seq = 0x1234;
+  msg.log_interval = 0xFD;
+  msg.ts_sec = 0x0000DEADBEEFull;
+  msg.ts_ns = 999999999;
+  len = vp_msg_encode(&msg, frame);
+  check(len == 58 && frame[0] == 0x01 && frame[1] == 0x1B && frame[2] == 0x19 &&
+            frame[12] == 0x88 && frame[13] == 0xF7,
+        "sync: multicast address and ethertype", NULL);
+  check(ptp[0] == 0x00 && ptp[1] == 0x12 && ptp[2] == 0x00 && ptp[3] == 44 && ptp[6] == 0x02 &&
+            ptp[7] == 0x00 && ptp[30] == 0x12 && ptp[31] == 0x34 && ptp[32] == 0 &&
+            ptp[33] == 0xFD,
+        "sync: type, version, length, two-step flag, sequence, control", NULL);
+  check(ptp[20] == 0x02 && ptp[27] == 0x02 && ptp[28] == 0x00 && ptp[29] == 0x01,
+        "sync: source port identity", NULL);
+  check(ptp[34] == 0 && ptp[35] == 0 && ptp[36] == 0xDE && ptp[39] == 0xEF && ptp[40] == 0x3B &&
+            ptp[41] == 0x9A && ptp[42] == 0xC9 && ptp[43] == 0xFF,
+        "sync: origin timestamp seconds and nanoseconds", NULL);
+  verdict = vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back);
+  check(verdict == VP_ACCEPT && back.seq == 0x1234 && back.ts_sec == msg.ts_sec &&
+            back.ts_ns == msg.ts_ns && back.flags == VP_FLAG_TWO_STEP,
+        "sync decodes to the same fields", NULL);
+
+  vp_msg_init(&msg, VP_MSG_FOLLOW_UP, &cfg);
+  msg.correction = -2;
+  msg.type_specific = 0x07000000;
+  len = vp_msg_encode(&msg, frame);
+  check(ptp[0] == 0x08 && ptp[32] == 2 && ptp[8] == 0xFF && ptp[15] == 0xFE && ptp[16] == 7,
+        "follow_up: type, control, correction, epoch octet", NULL);
+  check(decode_again(&msg, &cfg, &back) == VP_ACCEPT && back.correction == -2 &&
+            back.type_specific == 0x07000000,
+        "follow_up decodes to the same fields", NULL);
+
+  vp_msg_init(&msg, VP_MSG_DELAY_RESP, &cfg);
+  msg.target_clock_id = 0x1122334455667788ull;
+  msg.target_port = 0x99AA;
+  len = vp_msg_encode(&msg, frame);
+  check(len == 68 && ptp[0] == 0x09 && ptp[3] == 54 && ptp[32] == 3 && ptp[44] == 0x11 &&
+            ptp[51] == 0x88 && ptp[52] == 0x99 && ptp[53] == 0xAA,
+        "delay_resp: length, control, requesting port identity", NULL);
+  check(decode_again(&msg, &cfg, &back) == VP_ACCEPT && back.target_port == 0x99AA &&
+            back.target_clock_id == msg.target_clock_id,
+        "delay_resp decodes to the same fields", NULL);
+
+  vp_msg_init(&msg, VP_MSG_ANNOUNCE, &cfg);
+  msg.priority1 = 0x80;
+  msg.clock_class = 0xF8;
+  msg.clock_accuracy = 0xFE;
+  msg.variance = 0xFFFF;
+  msg.priority2 = 0x80;
+  msg.utc_offset = 37;
+  msg.time_source = 0xA0;
+  len = vp_msg_encode(&msg, frame);
+  check(len == 78 && ptp[0] == 0x0B && ptp[3] == 64 && ptp[32] == 5 && ptp[45] == 37 &&
+            ptp[47] == 0x80 && ptp[48] == 0xF8 && ptp[49] == 0xFE && ptp[50] == 0xFF &&
+            ptp[52] == 0x80 && ptp[53] == 0x02 && ptp[60] == 0x02 && ptp[63] == 0xA0,
+        "announce: quality fields and grandmaster identity", NULL);
+  check(decode_again(&msg, &cfg, &back) == VP_ACCEPT && back.gm_id == cfg.clock_id &&
+            back.clock_class == 0xF8 && back.time_source == 0xA0,
+        "announce decodes to the same fields", NULL);
+
+  vp_msg_init(&msg, VP_MSG_SIGNALING, &cfg);
+  msg.tlv_epoch = 9;
+  msg.tlv_slide = 19;
+  msg.tlv_tx_delay = 0x01020304;
+  msg.tlv_rx_delay = 0x05060708;
+  msg.tlv_trim = -5;
+  len = vp_msg_encode(&msg, frame);
+  check(len == 84 && ptp[0] == 0x0C && ptp[3] == 70 && ptp[34] == 0xFF && ptp[43] == 0xFF &&
+            ptp[44] == 0x00 && ptp[45] == 0x03 && ptp[46] == 0 && ptp[47] == 22 &&
+            ptp[48] == 0x56 && ptp[50] == 0x54 && ptp[53] == 0x01 && ptp[54] == 9 &&
+            ptp[56] == 19 && ptp[58] == 0x01 && ptp[65] == 0x08 && ptp[69] == 0xFB,
+        "signaling: target port all ones and the calibration tlv", NULL);
+  check(decode_again(&msg, &cfg, &back) == VP_ACCEPT && back.has_cal && back.tlv_epoch == 9 &&
+            back.tlv_slide == 19 && back.tlv_tx_delay == 0x01020304 && back.tlv_trim == -5,
+        "signaling decodes the calibration tlv", NULL);
+
+  vp_msg_init(&msg, VP_MSG_DELAY_REQ, &cfg);
+  len = vp_msg_encode(&msg, frame);
+  check(ptp[0] == 0x01 && ptp[32] == 1 && ptp[33] == 0x7F && ptp[6] == 0,
+        "delay_req: control 1, interval 0x7F, no flags", NULL);
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_DROP_TYPE,
+        "a slave drops a delay_req as TYPE", NULL);
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &master_cfg, &back) == VP_ACCEPT,
+        "a master accepts a delay_req", NULL);
+
+  // drop reasons in check order
+  vp_msg_init(&msg, VP_MSG_SYNC, &cfg);
+  len = vp_msg_encode(&msg, frame);
+  check(vp_msg_decode(frame, len, VP_RXST_FCS, &cfg, &back) == VP_DROP_FCS,
+        "bad fcs status drops as FCS", NULL);
+  check(vp_msg_decode(frame, len, VP_RXST_OVERFLOW, &cfg, &back) == VP_DROP_OVERFLOW,
+        "overflow status drops as OVERFLOW", NULL);
+  check(vp_msg_decode(frame, 13, VP_RXST_GOOD, &cfg, &back) == VP_DROP_NOT_PTP,
+        "13 octets drop as NOT_PTP", NULL);
+  check(vp_msg_decode(frame, 47, VP_RXST_GOOD, &cfg, &back) == VP_DROP_MALFORMED,
+        "a truncated header drops as MALFORMED", NULL);
+  memcpy(frame, cfg.mac, 6);
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_ACCEPT,
+        "the station address is accepted", NULL);
+  frame[5] ^= 1;
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_DROP_NOT_PTP,
+        "another unicast address drops as NOT_PTP", NULL);
+  len = vp_msg_encode(&msg, frame);
+  frame[13] = 0x00;
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_DROP_NOT_PTP,
+        "another ethertype drops as NOT_PTP", NULL);
+  msg.version = 0x11;
+  check(decode_again(&msg, &cfg, &back) == VP_DROP_VERSION, "version 1 drops as VERSION", NULL);
+  msg.version = 0x02;
+  check(decode_again(&msg, &cfg, &back) == VP_ACCEPT, "minor version 0 is accepted", NULL);
+  msg.version = 0x12;
+  msg.domain = 4;
+  check(decode_again(&msg, &cfg, &back) == VP_DROP_VERSION, "another domain drops as VERSION",
+        NULL);
+  msg.domain = 0;
+  cfg.enable = 0;
+  check(decode_again(&msg, &cfg, &back) == VP_DROP_TYPE, "a disabled engine drops as TYPE", NULL);
+  cfg.enable = 1;
+  msg.length = 42;
+  check(decode_again(&msg, &cfg, &back) == VP_DROP_MALFORMED, "a short messageLength drops",
+        NULL);
+  msg.length = 44;
+  len = vp_msg_encode(&msg, frame);
+  ptp[3] = 46;
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_DROP_MALFORMED,
+        "a messageLength past the frame drops", NULL);
+  check(vp_msg_decode(frame, len + 2, VP_RXST_GOOD, &cfg, &back) == VP_ACCEPT,
+        "padding after messageLength is ignored", NULL);
+  msg.ts_ns = 1000000000;
+  check(decode_again(&msg, &cfg, &back) == VP_DROP_MALFORMED, "10^9 nanoseconds drop", NULL);
+
+  // tlv chain
+  vp_msg_init(&msg, VP_MSG_SIGNALING, &cfg);
+  len = vp_msg_encode(&msg, frame);
+  ptp[47] = 20;
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_DROP_MALFORMED,
+        "a calibration tlv of length 20 breaks the chain", NULL);
+  ptp[47] = 23;
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_DROP_MALFORMED,
+        "an odd tlv length breaks the chain", NULL);
+  ptp[47] = 24;
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_DROP_MALFORMED,
+        "a tlv past messageLength breaks the chain", NULL);
+  ptp[47] = 22;
+  ptp[53] = 2;
+  check(vp_msg_decode(frame, len, VP_RXST_GOOD, &cfg, &back) == VP_ACCEPT && !back.has_cal,
+        "a tlv of another subtype is skipped", NULL);
+  msg.length = 44;
+  check(decode_again(&msg, &cfg, &back) == VP_ACCEPT && !back.has_cal,
+        "a signaling message without tlvs is accepted", NULL);
+  msg.length = 46;
+  check(decode_again(&msg, &cfg, &back) == VP_DROP_MALFORMED,
+        "a tlv header cut by messageLength breaks the chain", NULL);
+
+  // two calibration tlvs, the last one counts
+  vp_msg_init(&msg, VP_MSG_SIGNALING, &cfg);
+  msg.tlv_epoch = 1;
+  len = vp_msg_encode(&msg, frame);
+  memcpy(ptp + 70, ptp + 44, 26);
+  ptp[70 + 10] = 2;
+  ptp[3] = 96;
+  check(vp_msg_decode(frame, len + 26, VP_RXST_GOOD, &cfg, &back) == VP_ACCEPT &&
+            back.tlv_epoch == 2,
+        "of two calibration tlvs the last counts", NULL);
+}
+
+// calibration
+
+static vp_rec_t symmetric_record(int64_t one_way, int64_t offset, int64_t residence)
+{
+  vp_rec_t rec;
+
+  memset(&rec, 0, sizeof(rec));
+  rec.t1 = vp_ts_make(100, 123456789, 0);
+  rec.t2 = vp_ts_add_sub(rec.t1, one_way + offset);
+  rec.t3 = vp_ts_add_sub(rec.t2, residence);
+  rec.t4 = vp_ts_add_sub(rec.t3, one_way - offset);
+  return rec;
+}
+
+static void test_cal(void)
+{
+  vp_cal_t cal;
+  vp_cal_cfg_t cfg;
+  vp_cal_out_t out;
+  vp_rec_t rec;
+  int64_t us = 1000ll << 16;
+  i128 truth;
+
+  check(vp_cal_ratio(0) == 1ull << 33, "ratio at alpha 0 is one half", NULL);
+  check(vp_cal_ratio(0x7FFFFFFF) == 10307921510ull, "ratio near alpha 0.5", NULL);
+  check(vp_cal_ratio(INT32_MIN) == 5726623061ull, "ratio at alpha -0.5", NULL);
+  check(vp_cal_ratio(12345678) == 8602262552ull, "ratio rounds to the nearest", NULL);
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.median_n = 1;
+  cfg.outlier_bound = 655360;
+  vp_cal_init(&cal, 10, 0);
+
+  // 50 us of fiber each way, slave 1 us ahead
+  rec = symmetric_record(50 * us, us, 1000 * us);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  check(out.valid && out.delay_mm == 100 * us && out.fiber_mm == 100 * us &&
+            out.delay_ms == 50 * us && out.offset_sub == us && !out.offset_large,
+        "symmetric link: delay and offset", NULL);
+
+  // fixed delays and bit slides come off the round trip
+  cfg.dtx = 1000;
+  cfg.drx = 2000;
+  rec = symmetric_record(50 * us, 0, 1000 * us);
+  rec.peer_dtx = 3000;
+  rec.peer_drx = 4000;
+  rec.peer_slide = 5;
+  rec.t4 = vp_ts_add_sub(rec.t4, 1000 + 4000 + 5 * 52429 + 3000 + 2000 + 7 * 52429);
+  vp_cal_record(&cal, &cfg, &rec, 7, &out);
+  check(out.fiber_mm == 100 * us && out.delay_ms == 3000 + 50 * us + 2000 + 7 * 52429,
+        "fixed delays and bit slides", NULL);
+  check_i64("offset with the master's transmit and own receive delay",
+            out.offset_sub, -(3000 + 2000 + 7 * 52429));
+
+  // corrections
+  cfg.dtx = cfg.drx = 0;
+  rec = symmetric_record(50 * us, 0, 1000 * us);
+  rec.cf_ms = 300;
+  rec.cf_sm = 500;
+  rec.t1 = vp_ts_add_sub(rec.t1, -300);
+  rec.t4 = vp_ts_add_sub(rec.t4, 500);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  check(out.delay_mm == 100 * us && out.offset_sub == 0, "corrections complete t1 and t4", NULL);
+
+  // asymmetry with alpha 0.5: fiber_ms is 0.6 of the round trip
+  vp_cal_set_alpha(&cal, 0x7FFFFFFF);
+  rec = symmetric_record(50 * us, 0, 1000 * us);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  truth = ((i128)(100 * us) * 10307921510ull + ((i128)1 << 33)) >> 34;
+  check_i64("asymmetric one-way delay", out.fiber_ms, (int64_t)truth);
+  vp_cal_set_alpha(&cal, 0);
+
+  // large offset in seconds and sub-second parts
+  rec = symmetric_record(50 * us, 0, 1000 * us);
+  rec.t2 = vp_ts_add_step(rec.t2, -1700000000, 0);
+  rec.t3 = vp_ts_add_step(rec.t3, -1700000000, 0);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  truth = (i128)out.offset_sec * VP_SUB_PER_SEC + out.offset_sub;
+  check(out.offset_large && truth == -(i128)1700000000 * VP_SUB_PER_SEC &&
+            out.offset_sub >= 0 && out.offset_sub < VP_SUB_PER_SEC,
+        "large offset splits into seconds and sub-second", NULL);
+  rec = symmetric_record(50 * us, 0, 1000 * us);
+  rec.t2 = vp_ts_add_step(rec.t2, 1, 0);
+  rec.t3 = vp_ts_add_step(rec.t3, 1, 0);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  check(!out.offset_large && out.offset_sub == VP_SUB_PER_SEC,
+        "an offset within one second is joined", NULL);
+
+  // cycle phase and setpoint
+  rec = symmetric_record(50 * us, 0, 1000 * us);
+  rec.t3 = vp_ts_make(rec.t3.sec, (rec.t3.ns & ~15u) | 3, 0x10);
+  rec.t1 = vp_ts_make(rec.t1.sec, (rec.t1.ns & ~15u) | 5, 0x20);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  check(out.cycle_phase == ((((3u << 16) | 0x10) - ((5u << 16) | 0x20)) & 0xFFFFF),
+        "cycle phase modulo 16 ns", NULL);
+  check(vp_cal_setpoint_of(1 << 19, 10) == 512, "setpoint of 8 ns", NULL);
+  check(vp_cal_setpoint_of((1 << 19) + 511, 10) == 512, "setpoint rounds down below half",
+        NULL);
+  check(vp_cal_setpoint_of((1 << 19) + 512, 10) == 513, "setpoint rounds a half up", NULL);
+  check(vp_cal_setpoint_of((1 << 20) - 1, 10) == 0, "setpoint near 16 ns wraps to 0", NULL);
+  check(vp_cal_setpoint_of(-1, 14) == 0, "negative delay setpoint wraps", NULL);
+
+  // median of three with outliers
+  vp_cal_init(&cal, 10, 0);
+  cfg.median_n = 3;
+  cfg.outlier_bound = 100;
+  {
+    static const int64_t values[] = {1000, 1010, 990, 5000, 1005, 1002, 3000, 3000, 3000};
+    static const int64_t medians[] = {1000, 1000, 1000, 0, 1005, 1005, 0, 0, 3000};
+    int bad = 0;
+
+    for (int i = 0; i < 9; i++) {
+      rec = symmetric_record(0, 0, 1000 * us);
+      rec.t4 = vp_ts_add_sub(rec.t4, values[i]);
+      vp_cal_record(&cal, &cfg, &rec, 0, &out);
+      if (medians[i] == 0 ? !out.reject : (out.reject || out.fiber_mm != medians[i])) {
+        bad++;
+      }
+    }
+    check(bad == 0, "median of 3 rejects an outlier and follows a real change", NULL);
+  }
+  cfg.median_n = 4;
+  rec = symmetric_record(0, 0, 1000 * us);
+  rec.t4 = vp_ts_add_sub(rec.t4, 77);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  check(out.valid && out.fiber_mm == 77, "median 4 acts as 5 and clears the history", NULL);
+
+  // bit slide change recomputes the setpoint only
+  vp_cal_init(&cal, 10, 0);
+  cfg.median_n = 1;
+  cfg.drx = 0;
+  rec = symmetric_record(50 * us, 0, 1000 * us);
+  vp_cal_record(&cal, &cfg, &rec, 0, &out);
+  check(!vp_cal_slide(&cal, &cfg, 0), "same bit slide starts no recompute", NULL);
+  check(vp_cal_slide(&cal, &cfg, 10) &&
+            cal.setpoint == vp_cal_setpoint_of(out.delay_ms + 10 * 52429, 10),
+        "a new bit slide recomputes the setpoint", NULL);
+}
+
+// exchange assembler
+
+static vp_codec_cfg_t asm_master;
+static vp_codec_cfg_t asm_slave;
+
+static int feed(vp_asm_t *as, int type, uint16_t seq, vp_ts_t ts, uint32_t type_specific,
+                int64_t correction, vp_asm_result_t *res)
+{
+  vp_msg_t msg;
+  vp_rx_t rx;
+  uint8_t frame[256];
+  size_t len;
+
+  vp_msg_init(&msg, type, &asm_master);
+  msg.seq = seq;
+  msg.ts_sec = ts.sec;
+  msg.ts_ns = ts.ns;
+  msg.type_specific = type_specific;
+  msg.correction = correction;
+  msg.target_clock_id = asm_slave.clock_id;
+  msg.target_port = asm_slave.port;
+  if (type == VP_MSG_SIGNALING) {
+    msg.tlv_epoch = (uint8_t)type_specific;
+    msg.tlv_tx_delay = 111;
+    msg.tlv_rx_delay = 222;
+    msg.tlv_slide = 3;
+  }
+  len = vp_msg_encode(&msg, frame);
+
+  memset(&rx, 0, sizeof(rx));
+  rx.verdict = vp_msg_decode(frame, len, VP_RXST_GOOD, &asm_slave, &rx.msg);
+  rx.has_ts = 1;
+  rx.ts = vp_ts_make(500, 1000, 0x55);
+  return vp_asm_receive(as, &rx, res);
+}
+
+static void test_asm(void)
+{
+  vp_asm_t as;
+  vp_asm_result_t res;
+  vp_ts_t t1 = vp_ts_make(400, 777, 0);
+  vp_ts_t t3 = vp_ts_make(500, 9000, 0x12);
+  vp_ts_t t4 = vp_ts_make(400, 20000, 0);
+  int verdict;
+
+  codec_cfg_default(&asm_slave);
+  asm_master = asm_slave;
+  asm_master.clock_id = 0x1111;
+  asm_master.mac[5] = 1;
+
+  check(vp_seq_newer(1, 0xFFFF) && !vp_seq_newer(0x8000, 0) && vp_seq_newer(0x7FFF, 0),
+        "serial sequence order", NULL);
+
+  vp_asm_init(&as, asm_slave.clock_id, asm_slave.port);
+  verdict = feed(&as, VP_MSG_SYNC, 10, t1, 0, 0, &res);
+  check(verdict == VP_DROP_SOURCE, "sync before a master is found drops as SOURCE", NULL);
+  feed(&as, VP_MSG_ANNOUNCE, 0, t1, 0, 0, &res);
+  check(as.master_valid && (res.evt & (1u << VP_EVT_MASTER_FOUND)), "announce finds the master",
+        NULL);
+  feed(&as, VP_MSG_SIGNALING, 0, t1, 4, 0, &res);
+  check(as.tlv_valid && as.tlv_epoch == 4, "signaling stores the tlv", NULL);
+
+  // one whole exchange
+  verdict = feed(&as, VP_MSG_SYNC, 10, t1, 0, 5, &res);
+  check(verdict == VP_ACCEPT && vp_asm_wants_dreq(&as), "sync fills a slot and wants a delay_req",
+        NULL);
+  check(vp_asm_dreq_sent(&as) == 0, "first delay_req takes sequenceId 0", NULL);
+  vp_asm_tx_stamp(&as, t3, 0, 0, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 10, t1, 0x04000000, 7, &res);
+  check(res.released == 0, "no release without t4", NULL);
+  verdict = feed(&as, VP_MSG_DELAY_RESP, 0, t4, 0x04000000, 9, &res);
+  check(verdict == VP_ACCEPT && res.released == 1 && res.rec[0].seq == 10 &&
+            res.rec[0].cf_ms == 12 && res.rec[0].cf_sm == 9 && ts_equal(res.rec[0].t1, t1) &&
+            ts_equal(res.rec[0].t3, t3) && ts_equal(res.rec[0].t4, t4) &&
+            res.rec[0].t2.frac == 0x55 && res.rec[0].peer_dtx == 111 &&
+            res.rec[0].peer_slide == 3,
+        "complete exchange is released whole", NULL);
+  verdict = feed(&as, VP_MSG_DELAY_RESP, 0, t4, 0x04000000, 9, &res);
+  check(verdict == VP_DROP_SEQUENCE, "delay_resp for a released exchange drops as SEQUENCE",
+        NULL);
+
+  // follow_up after the next sync
+  feed(&as, VP_MSG_SYNC, 11, t1, 0, 0, &res);
+  vp_asm_dreq_sent(&as);
+  feed(&as, VP_MSG_SYNC, 12, t1, 0, 0, &res);
+  check(!vp_asm_wants_dreq(&as), "one delay_req outstanding at a time", NULL);
+  vp_asm_tx_stamp(&as, t3, 0, 0, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 12, t1, 0x04000000, 0, &res);
+  verdict = feed(&as, VP_MSG_FOLLOW_UP, 12, t1, 0x04000000, 0, &res);
+  check(verdict == VP_DROP_DUPLICATE, "second follow_up drops as DUPLICATE", NULL);
+  feed(&as, VP_MSG_FOLLOW_UP, 11, t1, 0x04000000, 0, &res);
+  verdict = feed(&as, VP_MSG_DELAY_RESP, 1, t4, 0x04000000, 0, &res);
+  check(res.released == 1 && res.rec[0].seq == 11 && as.slot[0].busy + as.slot[1].busy == 1,
+        "late follow_up completes its own exchange", NULL);
+
+  // order checks and restart
+  verdict = feed(&as, VP_MSG_SYNC, 12, t1, 0, 0, &res);
+  check(verdict == VP_DROP_DUPLICATE, "repeated sync drops as DUPLICATE", NULL);
+  verdict = feed(&as, VP_MSG_SYNC, 5, t1, 0, 0, &res);
+  check(verdict == VP_DROP_SEQUENCE, "older sync drops as SEQUENCE", NULL);
+  feed(&as, VP_MSG_SYNC, 6, t1, 0, 0, &res);
+  verdict = feed(&as, VP_MSG_SYNC, 7, t1, 0, 0, &res);
+  check(verdict == VP_ACCEPT && (res.evt & (1u << VP_EVT_RESTART)) && !as.tlv_valid &&
+            as.slot[0].busy && as.slot[0].seq == 7 && !as.slot[1].busy,
+        "third newer out-of-order sync restarts the master", NULL);
+
+  // epoch mismatch and coarse stamps are discarded
+  feed(&as, VP_MSG_SIGNALING, 0, t1, 5, 0, &res);
+  vp_asm_dreq_sent(&as);
+  vp_asm_tx_stamp(&as, t3, 0, 0, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 7, t1, 0x04000000, 0, &res);
+  feed(&as, VP_MSG_DELAY_RESP, 2, t4, 0x05000000, 0, &res);
+  check(res.released == 0 && res.discarded == 1, "mixed master epochs are discarded", NULL);
+  feed(&as, VP_MSG_SYNC, 8, t1, 0, 0, &res);
+  vp_asm_dreq_sent(&as);
+  vp_asm_tx_stamp(&as, t3, 0, 0, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 8, t1, 0x05000000, 0, &res);
+  feed(&as, VP_MSG_DELAY_RESP, 3, t4, 0x05010000, 0, &res);
+  check(res.released == 0 && (res.evt & (1u << VP_EVT_COARSE)), "a coarse t4 is discarded",
+        NULL);
+  feed(&as, VP_MSG_SYNC, 9, t1, 0, 0, &res);
+  vp_asm_dreq_sent(&as);
+  vp_asm_tx_stamp(&as, t3, 1, 0, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 9, t1, 0x05000000, 0, &res);
+  feed(&as, VP_MSG_DELAY_RESP, 4, t4, 0x05000000, 0, &res);
+  check(res.released == 0 && res.discarded == 1, "a t3 of another step epoch is discarded", NULL);
+
+  // requesting port identity and timeouts
+  feed(&as, VP_MSG_SYNC, 13, t1, 0, 0, &res);
+  asm_slave.port = 2;
+  verdict = feed(&as, VP_MSG_DELAY_RESP, 5, t4, 0x05000000, 0, &res);
+  asm_slave.port = 1;
+  check(verdict == VP_DROP_SOURCE, "delay_resp for another port drops as SOURCE", NULL);
+  check(vp_asm_timeout(&as, VP_TIMEOUT_FUP0, 0, 0, &res) &&
+            (res.evt & (1u << VP_EVT_FUP_TIMEOUT)) && res.discarded == 1,
+        "follow_up timeout discards the slot", NULL);
+  check(!vp_asm_timeout(&as, VP_TIMEOUT_DRESP, 0, 0, &res), "no delay_resp timeout when idle",
+        NULL);
+  check(vp_asm_timeout(&as, VP_TIMEOUT_ANNOUNCE, 0, 0, &res) && !as.master_valid,
+        "announce timeout loses the master", NULL);
+  verdict = feed(&as, VP_MSG_SYNC, 14, t1, 0, 0, &res);
+  check(verdict == VP_DROP_SOURCE, "sync after the master is lost drops as SOURCE", NULL);
+}
+
+int main(void)
+{
+  test_crc();
+  test_time();
+  test_osc();
+  test_servo_arith();
+  test_servo_fsm();
+  test_codec();
+  test_cal();
+  test_asm();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
