@@ -1,0 +1,348 @@
+vp_dmtd
+=======
+
+vp_dmtd is the DDMTD phase detector. It samples the ref clock, the rx clock
+and the external 10 MHz input with flops on the helper clock, finds the edges
+of the resulting beat signals, and measures the phase of the rx and 10 MHz
+beats against the ref beat. Every ref beat produces one per-beat sample, and
+blocks of 2^k rx and ext phases give the averaged phases. All measurement
+logic runs in the dmtd (helper) domain. Samples and averages cross to the ref
+domain through a holding-register handshake, and the configuration, link and
+helper-lock state cross the other way through a second one.
+
+In this section N is 2^``VP_DMTD_LOG2``, a phase step is 16 ns / N, and a tag
+step is one helper cycle. When the helper runs at exactly 62.5 x N/(N+1) MHz
+the ref beat is N helper cycles long and one tag step of the rx channel is one
+phase step.
+
+Parameters
+----------
+
+================  =======  =========================================================
+Parameter         Default  Meaning
+================  =======  =========================================================
+``VP_EXTREF_EN``  1        0 removes the 10 MHz sampler and channel. The ext outputs
+                           are then tied to zero and ``smp_ext_10m_i`` is unused.
+``VP_DMTD_LOG2``  14       log2 of N, 10 to 14
+================  =======  =========================================================
+
+Ports
+-----
+
+Widths use ``LOG2`` for ``VP_DMTD_LOG2`` and ``AVG_W`` for
+``VP_DMTD_LOG2 + VP_AVG_FRAC_W``.
+
+====================  ===  ==============  ======  ======================================================
+Port                  Dir  Width           Domain  Meaning
+====================  ===  ==============  ======  ======================================================
+``clk_dmtd_i``        in   1                       helper clock
+``rst_dmtd_n_i``      in   1               dmtd    reset, asserted asynchronously, released synchronously
+``clk_ref_i``         in   1                       ref clock
+``rst_ref_n_i``       in   1               ref     reset, as above
+``smp_ref_clk_i``     in   1               none    ref clock, sampled as data
+``smp_rx_clk_i``      in   1               none    rx clock, sampled as data
+``smp_ext_10m_i``     in   1               none    10 MHz input, sampled as data
+``cfg_hyst_i``        in   ``VP_HYST_W``   ref     deglitcher hysteresis in samples
+``cfg_avg_log2_i``    in   4               ref     k, the log2 of the averaging block
+``link_up_i``         in   1               ref     link state from vp_mac
+``link_epoch_i``      in   ``VP_EPOCH_W``  ref     link epoch from vp_mac
+``hlp_locked_i``      in   1               ref     helper lock from vp_servo
+``smp_valid_o``       out  1               ref     one-cycle pulse per per-beat sample
+``smp_ref_tag_o``     out  ``VP_TAG_W``    ref     tag of the ref edge of this sample
+``smp_ref_period_o``  out  ``VP_PER_W``    ref     ref beat period
+``smp_ref_slip_o``    out  1               ref     ref slip flag
+``smp_rx_ok_o``       out  1               ref     the rx channel gave an edge for this sample
+``smp_rx_phase_o``    out  ``LOG2``        ref     rx-to-ref phase in phase steps
+``smp_rx_period_o``   out  ``VP_PER_W``    ref     rx beat period
+``smp_rx_slip_o``     out  1               ref     rx slip flag
+``smp_ext_ok_o``      out  1               ref     the ext channel gave an edge for this sample
+``smp_ext_phase_o``   out  ``LOG2``        ref     ext-to-ref phase modulo 4 ns in phase steps
+``smp_ext_period_o``  out  ``VP_PER_W``    ref     ext beat period
+``smp_ext_slip_o``    out  1               ref     ext slip flag
+``rx_avg_o``          out  ``AVG_W``       ref     averaged rx phase, four fraction bits
+``rx_avg_valid_o``    out  1               ref     ``rx_avg_o`` may be used
+``rx_avg_epoch_o``    out  ``VP_EPOCH_W``  ref     link epoch of ``rx_avg_o``
+``ext_avg_o``         out  ``AVG_W``       ref     averaged ext phase, four fraction bits
+``ext_avg_valid_o``   out  1               ref     ``ext_avg_o`` may be used
+``dmtd_up_o``         out  1               ref     the dmtd domain is out of reset and delivering
+====================  ===  ==============  ======  ======================================================
+
+The ``smp_*`` outputs change only in the cycle of an ``smp_valid_o`` pulse and
+hold until the next one. Every output is zero while the ref-side half of the
+sample crossing is in reset.
+
+Sampling and tags
+-----------------
+
+Each input passes through its own sampler cell (``vp_dmtd_sampler``): one
+helper-clock flop that takes the clock as data, followed by a two-flop
+synchronizer. The cell is kept as a separate module so that constraints and
+placement can treat it alone. A free-running tag counter of ``VP_TAG_W`` bits
+counts helper cycles from zero after a dmtd reset and wraps. The tag of a
+sample is the value of the tag counter in the cycle the sample leaves the
+synchronizer, so every channel sees the same fixed latency and it cancels in
+every phase.
+
+The ref and rx channels use every sample. The ext channel uses every 25th
+sample, picked by a modulo-25 counter that leaves the dmtd reset at zero
+together with the tag counter. Because 62.5 MHz is 6.25 times 10 MHz, that
+subsequence beats at N/4 samples per 10 MHz period and places the ext edge at
+the 10 MHz phase modulo 4 ns, with 25 phase steps per ext sample.
+
+Deglitcher
+----------
+
+Each channel has a deglitcher that works on its own sample stream. Its state
+is the declared level (reset low), a window flag, the window start tag, an
+old-level count and a run count. Let H be ``cfg_hyst_i``, or 1 when it is zero.
+For every sample s of the channel, in order:
+
+1. If s differs from the declared level and no window is open, a window opens.
+   The window start is the tag of s and the old-level count is zero.
+2. If s differs from the declared level, the run count increases by one. When
+   it reaches H, an edge is declared: the declared level becomes s, the window
+   closes and the run count returns to zero.
+3. If s equals the declared level, the run count returns to zero and, when a
+   window is open, the old-level count increases by one. A window whose
+   old-level count would reach N/16 is closed with no edge declared.
+
+Only rising edges are used. The tag of a rising edge is the centre of its
+glitch window::
+
+    tag = window start + S x (old-level count) - (S - 1) / 2      (modulo 2^VP_TAG_W)
+
+with S = 1 for the ref and rx channels and S = 25 for the ext channel, so the
+ext correction is 12. The tag is the first transition moved on by the number
+of old-level samples inside the window, not the first transition itself,
+which is biased early and noisy under jitter. The correction of 12 places an
+ext sample in the middle of the 25 helper cycles it stands for, as a full-rate
+sample is placed in the middle of its one cycle.
+
+The estimate is good only when H is larger than any run of new-level samples
+that can occur before the last old-level sample of the window. At N = 2^14
+with 10 ps rms jitter the window is about 60 samples wide, and H = 4 then
+declares some edges twice, which shows as slips.
+
+The deglitchers start when the first configuration has arrived from the ref
+side after a dmtd reset (see Configuration crossing). A change of H takes
+effect on the next sample and can cause one slip on each channel.
+
+Beat periods
+------------
+
+The period of a channel's rising edge is its tag minus the tag of the same
+channel's previous rising edge, modulo 2^``VP_TAG_W``. When no rising edge of
+that channel was declared in the previous 2^``VP_PER_W`` - 1 helper cycles
+(including the first edge after a dmtd reset) the period is all ones. The
+per-beat sample reports the ref period of its own ref edge, and for rx and ext
+the period of the last edge paired with it.
+
+Pairing and phase
+-----------------
+
+Every rx and ext edge is paired with one ref edge, the nearest one, and its
+phase is the tag difference taken modulo the channel's range M (N for rx, N/4
+for ext)::
+
+    phase = (tag - paired ref tag) mod M
+
+Let R be the tag of the last ref edge and P its period when a channel edge with
+tag X is declared, and d = X - R as a signed ``VP_TAG_W``-bit value.
+
+* If a ref edge has been seen since the dmtd reset and d <= floor(P/2), the
+  edge is paired with R at once.
+* Otherwise the edge waits. When the next ref edge (tag R') is declared, the
+  waiting edge is paired with R' if R' - X < d, or if no earlier ref edge
+  exists, and with R otherwise.
+* A waiting edge that is followed by another edge of the same channel before
+  the next ref edge is discarded, and the newer edge waits in its place.
+
+When the helper runs on frequency the two candidates give the same phase
+modulo M. Away from it, pairing with the nearest ref edge keeps the error of a
+scale that is not N to the smaller of the two distances.
+
+An edge declared in the same helper cycle as a ref edge is treated as declared
+before it. The rx phase is in phase steps (0 to N - 1). The ext phase is also
+in phase steps but modulo 4 ns (0 to N/4 - 1), and moves in steps of 25 unless
+jitter dithers the ext samples.
+
+Slip flags
+----------
+
+A slip flag marks a missing or doubled edge. Let P be the period of the last ref edge
+declared before the channel edge (for the period check) or before the
+sample's own ref edge (for the missing-edge check). The expected period E is
+P for rx and ``6 x P + floor(P/4)`` for ext.
+
+===========  ========================================================================
+Channel      Slip flag of a per-beat sample is set when
+===========  ========================================================================
+ref          the ref period or the previous ref period is all ones, or the two differ
+             by more than floor(previous / 8)
+rx, ext      an edge paired since the previous sample has a period of all ones or a
+             period that differs from E by more than floor(E/8), or no edge was
+             paired since the previous sample and more than E + floor(E/8) helper
+             cycles have passed since the channel's last rising edge was declared
+===========  ========================================================================
+
+The period check works on the channel's own edges, so jitter at any phase
+(including around the wrap) gives no slip. At N = 2^14 an rx clock 20 ppm off
+the ref clock gives a beat period 25 % away from the ref period, so every rx
+edge then carries a slip until the frequency has been pulled in. The first two
+ref samples and the first rx and ext edges after a dmtd reset carry slips,
+because their periods are all ones. With no signal on the 10 MHz input,
+``smp_ext_slip_o`` is set in every sample.
+
+Per-beat samples
+----------------
+
+A per-beat sample is formed when the ref channel declares a rising edge. It
+carries the ref tag, period and slip of that edge, and for each of rx and ext:
+
+* ``ok``: at least one edge of the channel was paired since the previous
+  sample (including an edge paired by this ref edge),
+* ``phase`` and ``period`` of the last such edge, or the values of the previous
+  sample when ``ok`` is low,
+* ``slip`` as defined above.
+
+When the rx phase is within the jitter of zero, an rx edge can be declared
+just before or just after the ref edge it pairs with. One sample then has
+``ok`` low and the next carries two paired edges. Only the later one is
+reported, but both enter the average, and neither sets a slip. The ext
+channel gives an edge about every 6.25 samples.
+
+The sample crosses to the ref domain and appears with an ``smp_valid_o``
+pulse 5 dmtd cycles plus 3 to 4 ref cycles after the cycle in which the ref
+edge was declared.
+If a new sample is formed while the previous one is still crossing (ref edges
+closer than about 10 helper cycles, which happens only on a ref slip), the
+newer sample replaces the one not yet sent.
+
+Averaging
+---------
+
+The rx and ext phases are averaged over blocks of 2^k paired edges, k =
+``cfg_avg_log2_i`` (0 to 15). An edge with a slip is not averaged (see
+Clearing). Within a block, each phase enters the sum as its signed distance
+from the first phase of the block, modulo M::
+
+    dev  = ((phase - first) mod M), taken as a two's complement value in [-M/2, M/2)
+    sum  = sum of dev over the block
+    avg  = (16 x first + ((16 x sum + r) >>> k)) mod 16M,   r = 2^(k-1) for k > 0, else 0
+
+The shift is arithmetic, so the fraction is rounded half up. When the block
+completes, ``avg`` replaces the channel's average, its valid flag is set, and
+a new block starts with the next edge. Because every phase is measured from a
+member of its own block, jitter across the wrap gives deviations on both sides
+of it and never a whole period, and a phase step between blocks of any size
+is followed exactly. (An unwrap against the previous average would stay on
+the wrong side after a step of about half a period.)
+
+``rx_avg_o`` is the averaged rx phase in units of 16 ns / 2^(LOG2+4), from 0 to
+16N - 1. It is the delay from a rising ref edge to the next rising rx edge.
+``ext_avg_o`` is the averaged ext phase in the same units, modulo 4 ns (0 to
+4N - 1).
+
+Clearing and validity
+---------------------
+
+A clearing event empties a channel's block, sets its average to zero and its
+valid flag low. The next paired edge starts a new block, so a valid average
+always holds 2^k edges taken after the last clearing event.
+
+============================================================  ====  ====
+Clearing event (as seen in the dmtd domain)                   rx    ext
+============================================================  ====  ====
+dmtd reset                                                    yes   yes
+ref-side half of the configuration crossing in reset          yes   yes
+``hlp_locked_i`` low (every cycle while low)                  yes   yes
+``link_up_i`` low (every cycle while low)                     yes   no
+``link_epoch_i`` changed                                      yes   no
+``cfg_avg_log2_i`` changed                                    yes   yes
+a paired edge with a period slip (not averaged)                yes   yes
+a sample with a missing-edge slip of the channel              yes   yes
+============================================================  ====  ====
+
+A clearing event and a paired edge in the same cycle clear, and the edge is
+not averaged. The dmtd domain sees ``link_up_i``, ``link_epoch_i``,
+``hlp_locked_i`` and the configuration through the configuration crossing,
+within one ref cycle plus 5 dmtd cycles of a change. A link flap shorter than that still changes
+the epoch, so it still clears. The average and its valid flag cross with the
+next per-beat sample, with the link epoch of the block, which is
+``rx_avg_epoch_o``.
+
+On the ref side the outputs are registered one ref cycle after the
+``smp_valid_o`` pulse that carried them, and gated so that no stale average is
+shown during the crossing:
+
+* ``rx_avg_valid_o`` is high when the last sample carried a valid rx average,
+  ``link_up_i`` and ``hlp_locked_i`` were high in the previous cycle, and
+  ``rx_avg_epoch_o`` equals the ``link_epoch_i`` of the previous cycle.
+* ``ext_avg_valid_o`` is high when the last sample carried a valid ext average
+  and ``hlp_locked_i`` was high in the previous cycle.
+
+So ``rx_avg_valid_o`` falls one ref cycle after the link goes down, the helper
+unlocks or the epoch changes, and rises again only with a sample that carries
+2^k edges taken after the dmtd domain saw the new state.
+
+Configuration crossing
+----------------------
+
+The ref side sends ``{cfg_hyst_i, cfg_avg_log2_i, link_up_i, link_epoch_i,
+hlp_locked_i}`` through a holding register whenever that value differs from
+the last one sent, and once after every reset of the crossing. Values that
+change while a transfer is in flight are sent with the next transfer, so the
+dmtd domain always ends with the current value.
+
+While the ref-side half of this crossing is in reset, the dmtd domain treats
+the link as down and the helper as unlocked, and it keeps its last H and k.
+
+Registers
+---------
+
+``DMTD_CFG`` in vp_csr drives the two configuration inputs. Its reset value is
+the top-level parameter ``VP_RST_DMTD_CFG`` (0x0000_0404).
+
+=======  ========  ==================================================
+Bits     Field     Meaning
+=======  ========  ==================================================
+7:0      hyst      H, hysteresis in samples (0 acts as 1)
+11:8     avg_log2  k, log2 of the averaging block
+=======  ========  ==================================================
+
+The hysteresis of the reset value (4) suits N = 2^10. At N = 2^14 with
+10 ps rms jitter it is too small, and the unit testbench uses 32 there.
+
+Resets
+------
+
+=====================  ==================================================================
+Reset alone            Outcome
+=====================  ==================================================================
+dmtd                   Tag counter, deglitchers, pairing, averages and both crossings are
+                       cleared at once. On the ref side ``smp_valid_o`` stops, the
+                       ``smp_*`` outputs, averages and valid flags read zero, and
+                       ``dmtd_up_o`` is low within one ref cycle of the reset reaching
+                       the ref side. After the release the configuration is sent again,
+                       the deglitchers start, and ``dmtd_up_o`` rises with the first
+                       per-beat sample. The averages are valid again 2^k edges later.
+ref                    Both crossings are flushed and every ref-side output reads zero.
+                       The tag counter and deglitchers keep running. The dmtd domain
+                       sees the link down and the helper unlocked, so both averages are
+                       cleared. After the release the configuration is sent again and
+                       ``dmtd_up_o`` rises with the next per-beat sample.
+=====================  ==================================================================
+
+A crossing leaves reset 2 to 3 cycles of each of its clocks after both resets
+are released, and it accepts its first transfer in the cycle after that.
+
+Sampler model in benches
+------------------------
+
+The unit testbench can replace ``vp_dmtd_sampler`` with a model of the same
+name and ports (``vp_dmtd_sampler_meta``). When an edge of the sampled clock
+falls within a metastability window centred on the rising helper edge, the
+sampling flop takes a random value. The window is 20 ps wide (10 ps each side),
+set by the parameter ``META_WINDOW_PS`` or the plusarg ``+meta_window_ps``.
+The model decides the value 10 ps after the helper edge, well before the
+synchronizer samples it.

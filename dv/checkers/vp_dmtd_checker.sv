@@ -1,0 +1,173 @@
+module vp_dmtd_checker (
+    input logic       clk_dmtd_i,
+    input logic       rst_dmtd_n_i,
+    input logic       clk_ref_i,
+    input logic       rst_ref_n_i,
+    input logic       ref_edge,
+    input logic       rx_sample,
+    input logic       rx_edge,
+    input logic       link_d,
+    input logic       locked_d,
+    input logic       rx_valid,
+    input logic       ext_valid,
+    input logic       stage_pend_r,
+    input logic       smp_push,
+    input logic       smp_up,
+    input logic       smp_take,
+    input logic       link_up_i,
+    input logic       hlp_locked_i,
+    input logic [7:0] link_epoch_i,
+    input logic [7:0] x_rx_epoch,
+    input logic       x_rx_valid,
+    input logic       rx_avg_valid_o,
+    input logic       dmtd_up_o
+);
+
+  // random initial state is only settled once time has advanced past zero
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
+  // one sample per ref beat
+  a_sample_per_ref_edge :
+  assert property (@(posedge clk_dmtd_i) disable iff (!rst_dmtd_n_i || !started) ref_edge |-> ##2 rx_sample);
+
+  a_sample_only_after_ref_edge :
+  assert property (@(posedge clk_dmtd_i) disable iff (!rst_dmtd_n_i || !started)
+      rx_sample |-> $past(ref_edge, 2));
+
+  a_ref_edges_apart :
+  assert property (@(posedge clk_dmtd_i) disable iff (!rst_dmtd_n_i || !started) ref_edge |=> !ref_edge);
+
+  a_rx_edges_apart :
+  assert property (@(posedge clk_dmtd_i) disable iff (!rst_dmtd_n_i || !started) rx_edge |=> !rx_edge);
+
+  a_push_only_pending :
+  assert property (@(posedge clk_dmtd_i) disable iff (!rst_dmtd_n_i || !started) smp_push |-> stage_pend_r);
+
+  // link-down and helper unlock clear the averages in the same cycle
+  a_link_down_clears :
+  assert property (@(posedge clk_dmtd_i) disable iff (!rst_dmtd_n_i || !started) !link_d |=> !rx_valid);
+
+  a_unlock_clears :
+  assert property (@(posedge clk_dmtd_i) disable iff (!rst_dmtd_n_i || !started)
+      !locked_d |=> !rx_valid && !ext_valid);
+
+  // ref side gating
+  a_rx_valid_gated :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      rx_avg_valid_o |-> $past(
+      x_rx_valid && link_up_i && hlp_locked_i && (x_rx_epoch == link_epoch_i)
+  ));
+
+  a_down_with_crossing :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started) !smp_up |=> !dmtd_up_o);
+
+  a_no_sample_while_down :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started) !smp_up |-> !smp_take);
+
+endmodule
+
+module vp_dmtd_avg_checker (
+    input logic       clk_i,
+    input logic       rst_n_i,
+    input logic       clear_i,
+    input logic [3:0] avg_log2_i,
+    input logic       in_valid_i,
+    input logic       valid_o
+);
+
+  // random initial state is only settled once time has advanced past zero
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
+  int unsigned accepted;
+
+  // phases accepted since the last clearing event
+  always @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) accepted <= 0;
+    else if (clear_i) accepted <= 0;
+    else if (in_valid_i && accepted < 32'hFFFF_FFFF) accepted <= accepted + 1;
+  end
+
+  a_valid_after_full_block :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      valid_o |-> accepted >= (32'd1 << avg_log2_i));
+
+  a_clear_drops_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started) clear_i |=> !valid_o);
+
+endmodule
+
+module vp_dmtd_chan_checker #(
+    parameter int HYST_W = 8
+) (
+    input logic              clk_i,
+    input logic              rst_n_i,
+    input logic              run_i,
+    input logic [HYST_W-1:0] hyst_i,
+    input logic [HYST_W-1:0] run_r,
+    input logic              open_r,
+    input logic              edge_o
+);
+
+  // random initial state is only settled once time has advanced past zero
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
+  a_run_below_hysteresis :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      run_i && $stable(hyst_i) && (hyst_i > 1) |-> run_r < hyst_i);
+
+  a_no_window_when_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started) !run_i |=> !open_r);
+
+  a_rising_edges_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started) edge_o |=> !edge_o);
+
+endmodule
+
+bind vp_dmtd vp_dmtd_checker u_dmtd_checker (
+    .clk_dmtd_i    (clk_dmtd_i),
+    .rst_dmtd_n_i  (rst_dmtd_n_i),
+    .clk_ref_i     (clk_ref_i),
+    .rst_ref_n_i   (rst_ref_n_i),
+    .ref_edge      (ref_edge),
+    .rx_sample     (rx_sample),
+    .rx_edge       (rx_edge),
+    .link_d        (link_d),
+    .locked_d      (locked_d),
+    .rx_valid      (rx_valid),
+    .ext_valid     (ext_valid),
+    .stage_pend_r  (stage_pend_r),
+    .smp_push      (smp_push),
+    .smp_up        (smp_up),
+    .smp_take      (smp_take),
+    .link_up_i     (link_up_i),
+    .hlp_locked_i  (hlp_locked_i),
+    .link_epoch_i  (link_epoch_i),
+    .x_rx_epoch    (x_rx_epoch),
+    .x_rx_valid    (x_rx_valid),
+    .rx_avg_valid_o(rx_avg_valid_o),
+    .dmtd_up_o     (dmtd_up_o)
+);
+
+bind vp_dmtd_avg vp_dmtd_avg_checker u_avg_checker (
+    .clk_i     (clk_i),
+    .rst_n_i   (rst_n_i),
+    .clear_i   (clear_i),
+    .avg_log2_i(avg_log2_i),
+    .in_valid_i(in_valid_i),
+    .valid_o   (valid_o)
+);
+
+bind vp_dmtd_chan vp_dmtd_chan_checker #(
+    .HYST_W(VP_HYST_W)
+) u_chan_checker (
+    .clk_i  (clk_i),
+    .rst_n_i(rst_n_i),
+    .run_i  (run_i),
+    .hyst_i (hyst_i),
+    .run_r  (run_r),
+    .open_r (open_r),
+    .edge_o (edge_o)
+);

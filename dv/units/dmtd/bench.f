@@ -1,0 +1,14 @@
+// top: tb_dmtd
++incdir+rtl/include
+rtl/lib/vp_sync2.v
+rtl/lib/vp_rst_sync.v
+rtl/lib/vp_dmtd_sampler.v
+rtl/lib/vp_hold_xfer.v
+rtl/vp_dmtd_chan.v
+rtl/vp_dmtd_pair.v
+rtl/vp_dmtd_avg.v
+rtl/vp_dmtd.v
+dv/checkers/vp_hold_xfer_checker.sv
+dv/checkers/vp_dmtd_checker.sv
+dv/units/dmtd/tb_dmtd_dut.sv
+dv/units/dmtd/tb_dmtd.sv

@@ -1,0 +1,980 @@
+module tb_dmtd;
+
+  timeunit 1fs; timeprecision 1fs;
+
+  localparam real REF_PERIOD_FS = 16.0e6;
+  localparam real EXT_PERIOD_FS = 100.0e6;
+  localparam int NUM_DUTS = 3;
+
+  // run options
+  string test_name;
+  int unsigned seed;
+  int log2;
+  int noext;
+  int hyst;
+  int avg_log2;
+  real jitter_ps;
+  real ext_jitter_ps;
+  real rx_ppm;
+  real raw_tol_ps;
+  real avg_tol_ps;
+  real ext_raw_tol_ps;
+  real ext_avg_tol_ps;
+  longint max_ref_cycles;
+  int sel;
+
+  int n_steps;
+  real step_fs;
+  real unit_fs;
+
+  // clocks
+  logic ref_clk = 1'b0;
+  logic rx_clk = 1'b0;
+  logic ext_clk = 1'b0;
+  logic hlp_clk = 1'b0;
+  real jitter_fs;
+  real ext_jitter_fs;
+  real hlp_nominal_fs;
+  real hlp_period_fs;
+  real hlp_t0;
+  longint hlp_k;
+  real rx_period_fs;
+  real rx_phase_fs;
+  bit rx_stop;
+  real ext_phase_fs;
+  bit clocks_on;
+
+  bit [63:0] rng_state[4];
+
+  // ref-domain stimulus
+  logic rst_dmtd_raw_n = 1'b1;
+  logic rst_ref_raw_n = 1'b1;
+  logic [7:0] cfg_hyst;
+  logic [3:0] cfg_avg_log2;
+  logic link_up;
+  logic [7:0] link_epoch;
+  logic hlp_locked;
+
+  // per-build outputs
+  logic clk_dmtd_a[NUM_DUTS];
+  logic clk_ref_a[NUM_DUTS];
+  logic rst_dmtd_n_a[NUM_DUTS];
+  logic rst_ref_n_a[NUM_DUTS];
+  logic smp_valid_a[NUM_DUTS];
+  logic [23:0] smp_ref_tag_a[NUM_DUTS];
+  logic [23:0] smp_ref_period_a[NUM_DUTS];
+  logic smp_ref_slip_a[NUM_DUTS];
+  logic smp_rx_ok_a[NUM_DUTS];
+  logic [13:0] smp_rx_phase_a[NUM_DUTS];
+  logic [23:0] smp_rx_period_a[NUM_DUTS];
+  logic smp_rx_slip_a[NUM_DUTS];
+  logic smp_ext_ok_a[NUM_DUTS];
+  logic [13:0] smp_ext_phase_a[NUM_DUTS];
+  logic [23:0] smp_ext_period_a[NUM_DUTS];
+  logic smp_ext_slip_a[NUM_DUTS];
+  logic [17:0] rx_avg_a[NUM_DUTS];
+  logic rx_avg_valid_a[NUM_DUTS];
+  logic [7:0] rx_avg_epoch_a[NUM_DUTS];
+  logic [17:0] ext_avg_a[NUM_DUTS];
+  logic ext_avg_valid_a[NUM_DUTS];
+  logic dmtd_up_a[NUM_DUTS];
+
+  // selected build
+  logic rst_dmtd_n;
+  logic rst_ref_n;
+  logic smp_valid;
+  logic [23:0] smp_ref_tag;
+  logic [23:0] smp_ref_period;
+  logic smp_ref_slip;
+  logic smp_rx_ok;
+  logic [13:0] smp_rx_phase;
+  logic [23:0] smp_rx_period;
+  logic smp_rx_slip;
+  logic smp_ext_ok;
+  logic [13:0] smp_ext_phase;
+  logic [23:0] smp_ext_period;
+  logic smp_ext_slip;
+  logic [17:0] rx_avg;
+  logic rx_avg_valid;
+  logic [7:0] rx_avg_epoch;
+  logic [17:0] ext_avg;
+  logic ext_avg_valid;
+  logic dmtd_up;
+
+  // monitor state
+  longint ref_cycles;
+  longint sample_count;
+  longint rx_ok_count;
+  longint rx_missing_count;
+  longint ext_ok_count;
+  bit raw_check_rx;
+  bit raw_check_ext;
+  bit slip_check_ref;
+  bit slip_check_rx;
+  bit slip_check_ext;
+  bit zero_check_ext;
+  real worst_raw_ps;
+  real worst_ext_raw_ps;
+  real worst_avg_ps;
+  real worst_ext_avg_ps;
+  int errors;
+  longint ref_slips;
+  longint rx_slips;
+  longint ext_slips;
+  longint samples_since_mark;
+
+  // random numbers
+  function automatic real uniform(int stream);
+    bit [63:0] x;
+    x = rng_state[stream];
+    x ^= x << 13;
+    x ^= x >> 7;
+    x ^= x << 17;
+    rng_state[stream] = x;
+    return (real'(x >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  function automatic real gauss(int stream, real sd);
+    real u1;
+    real u2;
+    if (sd <= 0.0) return 0.0;
+    u1 = uniform(stream);
+    u2 = uniform(stream);
+    return sd * $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function automatic real fabs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real wrap(real value, real range);
+    real r;
+    r = value - range * $floor(value / range);
+    if (r >= range / 2.0) r -= range;
+    return r;
+  endfunction
+
+  task automatic wait_until(real t);
+    longint target;
+    longint now;
+    now = longint'($time);
+    target = longint'($floor(t + 0.5));
+    if (target <= now) target = now + 1;
+    #(target - now);
+  endtask
+
+  // clock generators
+  initial begin : ref_gen
+    longint k;
+    real base;
+    wait (clocks_on);
+    k = 0;
+    forever begin
+      base = real'(k) * REF_PERIOD_FS;
+      wait_until(base + gauss(0, jitter_fs));
+      ref_clk = 1'b1;
+      wait_until(base + REF_PERIOD_FS / 2.0 + gauss(0, jitter_fs));
+      ref_clk = 1'b0;
+      k++;
+    end
+  end
+
+  initial begin : rx_gen
+    longint k;
+    real base;
+    wait (clocks_on);
+    k = 0;
+    forever begin
+      if (rx_stop) begin
+        rx_clk = 1'b0;
+        wait (!rx_stop);
+      end
+      base = real'(k) * rx_period_fs + rx_phase_fs;
+      if (base + rx_period_fs / 2.0 < $realtime) begin
+        k++;
+      end else begin
+        wait_until(base + gauss(1, jitter_fs));
+        rx_clk = 1'b1;
+        wait_until(base + rx_period_fs / 2.0 + gauss(1, jitter_fs));
+        rx_clk = 1'b0;
+        k++;
+      end
+    end
+  end
+
+  initial begin : ext_gen
+    longint k;
+    real base;
+    wait (clocks_on);
+    k = 0;
+    forever begin
+      base = real'(k) * EXT_PERIOD_FS + ext_phase_fs;
+      if (base + EXT_PERIOD_FS / 2.0 < $realtime) begin
+        k++;
+      end else begin
+        wait_until(base + gauss(2, ext_jitter_fs));
+        ext_clk = 1'b1;
+        wait_until(base + EXT_PERIOD_FS / 2.0 + gauss(2, ext_jitter_fs));
+        ext_clk = 1'b0;
+        k++;
+      end
+    end
+  end
+
+  initial begin : hlp_gen
+    real t;
+    wait (clocks_on);
+    forever begin
+      t = hlp_t0 + real'(hlp_k) * hlp_period_fs;
+      wait_until(t);
+      hlp_clk = 1'b1;
+      wait_until(t + hlp_period_fs / 2.0);
+      hlp_clk = 1'b0;
+      hlp_k++;
+    end
+  end
+
+  task automatic set_helper_ppm(real ppm);
+    hlp_t0 = hlp_t0 + real'(hlp_k) * hlp_period_fs;
+    hlp_k = 0;
+    hlp_period_fs = hlp_nominal_fs / (1.0 + ppm * 1.0e-6);
+  endtask
+
+  // builds: 0 is 2^14 with ext, 1 is 2^10 with ext, 2 is 2^14 without ext
+  for (genvar i = 0; i < NUM_DUTS; i++) begin : g_clk
+    assign clk_dmtd_a[i] = (sel == i) ? hlp_clk : 1'b0;
+    assign clk_ref_a[i]  = (sel == i) ? ref_clk : 1'b0;
+  end
+
+  tb_dmtd_dut #(
+      .VP_EXTREF_EN(1),
+      .VP_DMTD_LOG2(14)
+  ) u_dut14 (
+      .clk_dmtd      (clk_dmtd_a[0]),
+      .clk_ref       (clk_ref_a[0]),
+      .rst_dmtd_raw_n(rst_dmtd_raw_n),
+      .rst_ref_raw_n (rst_ref_raw_n),
+      .smp_ref_clk   (ref_clk),
+      .smp_rx_clk    (rx_clk),
+      .smp_ext_10m   (ext_clk),
+      .cfg_hyst      (cfg_hyst),
+      .cfg_avg_log2  (cfg_avg_log2),
+      .link_up       (link_up),
+      .link_epoch    (link_epoch),
+      .hlp_locked    (hlp_locked),
+      .rst_dmtd_n    (rst_dmtd_n_a[0]),
+      .rst_ref_n     (rst_ref_n_a[0]),
+      .smp_valid     (smp_valid_a[0]),
+      .smp_ref_tag   (smp_ref_tag_a[0]),
+      .smp_ref_period(smp_ref_period_a[0]),
+      .smp_ref_slip  (smp_ref_slip_a[0]),
+      .smp_rx_ok     (smp_rx_ok_a[0]),
+      .smp_rx_phase  (smp_rx_phase_a[0]),
+      .smp_rx_period (smp_rx_period_a[0]),
+      .smp_rx_slip   (smp_rx_slip_a[0]),
+      .smp_ext_ok    (smp_ext_ok_a[0]),
+      .smp_ext_phase (smp_ext_phase_a[0]),
+      .smp_ext_period(smp_ext_period_a[0]),
+      .smp_ext_slip  (smp_ext_slip_a[0]),
+      .rx_avg        (rx_avg_a[0]),
+      .rx_avg_valid  (rx_avg_valid_a[0]),
+      .rx_avg_epoch  (rx_avg_epoch_a[0]),
+      .ext_avg       (ext_avg_a[0]),
+      .ext_avg_valid (ext_avg_valid_a[0]),
+      .dmtd_up       (dmtd_up_a[0])
+  );
+
+  tb_dmtd_dut #(
+      .VP_EXTREF_EN(1),
+      .VP_DMTD_LOG2(10)
+  ) u_dut10 (
+      .clk_dmtd      (clk_dmtd_a[1]),
+      .clk_ref       (clk_ref_a[1]),
+      .rst_dmtd_raw_n(rst_dmtd_raw_n),
+      .rst_ref_raw_n (rst_ref_raw_n),
+      .smp_ref_clk   (ref_clk),
+      .smp_rx_clk    (rx_clk),
+      .smp_ext_10m   (ext_clk),
+      .cfg_hyst      (cfg_hyst),
+      .cfg_avg_log2  (cfg_avg_log2),
+      .link_up       (link_up),
+      .link_epoch    (link_epoch),
+      .hlp_locked    (hlp_locked),
+      .rst_dmtd_n    (rst_dmtd_n_a[1]),
+      .rst_ref_n     (rst_ref_n_a[1]),
+      .smp_valid     (smp_valid_a[1]),
+      .smp_ref_tag   (smp_ref_tag_a[1]),
+      .smp_ref_period(smp_ref_period_a[1]),
+      .smp_ref_slip  (smp_ref_slip_a[1]),
+      .smp_rx_ok     (smp_rx_ok_a[1]),
+      .smp_rx_phase  (smp_rx_phase_a[1]),
+      .smp_rx_period (smp_rx_period_a[1]),
+      .smp_rx_slip   (smp_rx_slip_a[1]),
+      .smp_ext_ok    (smp_ext_ok_a[1]),
+      .smp_ext_phase (smp_ext_phase_a[1]),
+      .smp_ext_period(smp_ext_period_a[1]),
+      .smp_ext_slip  (smp_ext_slip_a[1]),
+      .rx_avg        (rx_avg_a[1]),
+      .rx_avg_valid  (rx_avg_valid_a[1]),
+      .rx_avg_epoch  (rx_avg_epoch_a[1]),
+      .ext_avg       (ext_avg_a[1]),
+      .ext_avg_valid (ext_avg_valid_a[1]),
+      .dmtd_up       (dmtd_up_a[1])
+  );
+
+  tb_dmtd_dut #(
+      .VP_EXTREF_EN(0),
+      .VP_DMTD_LOG2(14)
+  ) u_dut14_noext (
+      .clk_dmtd      (clk_dmtd_a[2]),
+      .clk_ref       (clk_ref_a[2]),
+      .rst_dmtd_raw_n(rst_dmtd_raw_n),
+      .rst_ref_raw_n (rst_ref_raw_n),
+      .smp_ref_clk   (ref_clk),
+      .smp_rx_clk    (rx_clk),
+      .smp_ext_10m   (ext_clk),
+      .cfg_hyst      (cfg_hyst),
+      .cfg_avg_log2  (cfg_avg_log2),
+      .link_up       (link_up),
+      .link_epoch    (link_epoch),
+      .hlp_locked    (hlp_locked),
+      .rst_dmtd_n    (rst_dmtd_n_a[2]),
+      .rst_ref_n     (rst_ref_n_a[2]),
+      .smp_valid     (smp_valid_a[2]),
+      .smp_ref_tag   (smp_ref_tag_a[2]),
+      .smp_ref_period(smp_ref_period_a[2]),
+      .smp_ref_slip  (smp_ref_slip_a[2]),
+      .smp_rx_ok     (smp_rx_ok_a[2]),
+      .smp_rx_phase  (smp_rx_phase_a[2]),
+      .smp_rx_period (smp_rx_period_a[2]),
+      .smp_rx_slip   (smp_rx_slip_a[2]),
+      .smp_ext_ok    (smp_ext_ok_a[2]),
+      .smp_ext_phase (smp_ext_phase_a[2]),
+      .smp_ext_period(smp_ext_period_a[2]),
+      .smp_ext_slip  (smp_ext_slip_a[2]),
+      .rx_avg        (rx_avg_a[2]),
+      .rx_avg_valid  (rx_avg_valid_a[2]),
+      .rx_avg_epoch  (rx_avg_epoch_a[2]),
+      .ext_avg       (ext_avg_a[2]),
+      .ext_avg_valid (ext_avg_valid_a[2]),
+      .dmtd_up       (dmtd_up_a[2])
+  );
+
+  always_comb begin
+    rst_dmtd_n = rst_dmtd_n_a[sel];
+    rst_ref_n = rst_ref_n_a[sel];
+    smp_valid = smp_valid_a[sel];
+    smp_ref_tag = smp_ref_tag_a[sel];
+    smp_ref_period = smp_ref_period_a[sel];
+    smp_ref_slip = smp_ref_slip_a[sel];
+    smp_rx_ok = smp_rx_ok_a[sel];
+    smp_rx_phase = smp_rx_phase_a[sel];
+    smp_rx_period = smp_rx_period_a[sel];
+    smp_rx_slip = smp_rx_slip_a[sel];
+    smp_ext_ok = smp_ext_ok_a[sel];
+    smp_ext_phase = smp_ext_phase_a[sel];
+    smp_ext_period = smp_ext_period_a[sel];
+    smp_ext_slip = smp_ext_slip_a[sel];
+    rx_avg = rx_avg_a[sel];
+    rx_avg_valid = rx_avg_valid_a[sel];
+    rx_avg_epoch = rx_avg_epoch_a[sel];
+    ext_avg = ext_avg_a[sel];
+    ext_avg_valid = ext_avg_valid_a[sel];
+    dmtd_up = dmtd_up_a[sel];
+  end
+
+  // truth
+  function automatic real rx_truth_steps();
+    return wrap(rx_phase_fs, REF_PERIOD_FS) / step_fs;
+  endfunction
+
+  function automatic real ext_truth_steps();
+    return wrap(ext_phase_fs, 4.0e6) / step_fs;
+  endfunction
+
+  function automatic real steps_to_ps(real steps);
+    return steps * step_fs / 1000.0;
+  endfunction
+
+  // watchdog and sample monitor, sampled away from the ref edge
+  always @(negedge ref_clk) begin
+    ref_cycles++;
+    if (ref_cycles > max_ref_cycles) begin
+      $fatal(1, "FAIL watchdog: %0d ref cycles in test %s", ref_cycles, test_name);
+    end
+    if (zero_check_ext && (smp_ext_ok || smp_ext_slip || smp_ext_phase != 0 ||
+        smp_ext_period != 0 || ext_avg != 0 || ext_avg_valid)) begin
+      $error("ext outputs not zero in a build without the ext channel");
+      errors++;
+    end
+    if (smp_valid) monitor_sample();
+  end
+
+  task automatic monitor_sample();
+    real err;
+    sample_count++;
+    if (smp_rx_ok) rx_ok_count++;
+    else rx_missing_count++;
+    if (smp_ext_ok) ext_ok_count++;
+    samples_since_mark++;
+    if (smp_ref_slip) ref_slips++;
+    if (smp_rx_slip) rx_slips++;
+    if (smp_ext_slip) ext_slips++;
+    if (slip_check_ref && smp_ref_slip) begin
+      $error("unexpected ref slip at sample %0d", sample_count);
+      errors++;
+    end
+    if (slip_check_rx && smp_rx_slip) begin
+      $error("unexpected rx slip at sample %0d", sample_count);
+      errors++;
+    end
+    if (slip_check_ext && smp_ext_slip) begin
+      $error("unexpected ext slip at sample %0d", sample_count);
+      errors++;
+    end
+    if (raw_check_rx && smp_rx_ok && !smp_rx_slip) begin
+      err = wrap(real'(smp_rx_phase) - rx_truth_steps(), real'(n_steps));
+      if (fabs(steps_to_ps(err)) > worst_raw_ps) worst_raw_ps = fabs(steps_to_ps(err));
+      if (fabs(steps_to_ps(err)) > raw_tol_ps) begin
+        $error("rx sample %0d off by %0.2f ps (phase %0d, truth %0.2f steps)", sample_count,
+               steps_to_ps(err), smp_rx_phase, rx_truth_steps());
+        errors++;
+      end
+    end
+    if (raw_check_ext && smp_ext_ok && !smp_ext_slip) begin
+      err = wrap(real'(smp_ext_phase) - ext_truth_steps(), real'(n_steps) / 4.0);
+      if (fabs(steps_to_ps(err)) > worst_ext_raw_ps) worst_ext_raw_ps = fabs(steps_to_ps(err));
+      if (fabs(steps_to_ps(err)) > ext_raw_tol_ps) begin
+        $error("ext sample %0d off by %0.2f ps (phase %0d, truth %0.2f steps)", sample_count,
+               steps_to_ps(err), smp_ext_phase, ext_truth_steps());
+        errors++;
+      end
+    end
+  endtask
+
+  // ref-domain helpers
+  task automatic ref_wait(int cycles);
+    repeat (cycles) @(posedge ref_clk);
+    #1000;
+  endtask
+
+  task automatic wait_samples(int count);
+    longint target;
+    target = sample_count + count;
+    while (sample_count < target) ref_wait(1);
+  endtask
+
+  task automatic wait_rx_valid(int max_samples, output longint good_seen);
+    longint limit;
+    limit = sample_count + max_samples;
+    while (!(rx_avg_valid && rx_avg_epoch == link_epoch)) begin
+      if (sample_count > limit) begin
+        $error("rx average not valid after %0d samples", max_samples);
+        errors++;
+        break;
+      end
+      ref_wait(1);
+    end
+    good_seen = samples_since_mark;
+  endtask
+
+  task automatic wait_ext_valid(int max_samples);
+    longint limit;
+    limit = sample_count + max_samples;
+    while (!ext_avg_valid) begin
+      if (sample_count > limit) begin
+        $error("ext average not valid after %0d samples", max_samples);
+        errors++;
+        break;
+      end
+      ref_wait(1);
+    end
+  endtask
+
+  task automatic link_bounce(int down_cycles);
+    link_up = 1'b0;
+    ref_wait(down_cycles);
+    link_epoch = link_epoch + 1'b1;
+    link_up = 1'b1;
+    samples_since_mark = 0;
+    #1000;
+  endtask
+
+  function automatic real rx_avg_error_ps();
+    real err;
+    err = wrap(real'(rx_avg) - 16.0 * rx_truth_steps(), 16.0 * real'(n_steps));
+    return err * unit_fs / 1000.0;
+  endfunction
+
+  function automatic real ext_avg_error_ps();
+    real err;
+    err = wrap(real'(ext_avg) - 16.0 * ext_truth_steps(), 4.0 * real'(n_steps));
+    return err * unit_fs / 1000.0;
+  endfunction
+
+  task automatic check_rx_avg(string what);
+    real err;
+    err = rx_avg_error_ps();
+    if (fabs(err) > worst_avg_ps) worst_avg_ps = fabs(err);
+    if (fabs(err) > avg_tol_ps) begin
+      $error("%s: rx average off by %0.3f ps (avg %0d, truth %0.3f steps)", what, err, rx_avg,
+             rx_truth_steps());
+      errors++;
+    end
+  endtask
+
+  task automatic check_ext_avg(string what);
+    real err;
+    err = ext_avg_error_ps();
+    if (fabs(err) > worst_ext_avg_ps) worst_ext_avg_ps = fabs(err);
+    if (fabs(err) > ext_avg_tol_ps) begin
+      $error("%s: ext average off by %0.3f ps (avg %0d, truth %0.3f steps)", what, err, ext_avg,
+             ext_truth_steps());
+      errors++;
+    end
+  endtask
+
+  // an average of 2^k edges spans at least 2^k - 1 ref beats
+  task automatic check_count(string what, longint beats, int needed);
+    if (beats < needed - 1) begin
+      $error("%s: average valid %0d beats after the clearing event, needs %0d edges", what,
+             beats, needed);
+      errors++;
+    end
+  endtask
+
+  // the resets fall after time zero so that every flop sees the edge
+  task automatic start_up();
+    #100;
+    rst_dmtd_raw_n = 1'b0;
+    rst_ref_raw_n  = 1'b0;
+    clocks_on      = 1'b1;
+    ref_wait(8);
+    rst_dmtd_raw_n = 1'b1;
+    rst_ref_raw_n  = 1'b1;
+    while (!dmtd_up) ref_wait(1);
+    wait_samples(4);
+  endtask
+
+  task automatic settle_rx(string what);
+    longint good;
+    slip_check_rx = 1'b0;
+    raw_check_rx  = 1'b0;
+    wait_samples(3);
+    link_bounce(8);
+    wait_samples(1);
+    raw_check_rx  = 1'b1;
+    slip_check_rx = 1'b1;
+    wait_rx_valid(4 << avg_log2, good);
+    check_count(what, good, 1 << avg_log2);
+    check_rx_avg(what);
+  endtask
+
+  // tests
+  task automatic test_acc();
+    real points[16];
+    points[0]  = 0.2e3;
+    points[15] = 15999.8e3;
+    for (int i = 1; i < 15; i++) points[i] = real'(i) * 1066.666e3 + 37.5e3;
+    slip_check_ref = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      rx_phase_fs = points[i];
+      settle_rx($sformatf("point %0d (%0.1f ps)", i, points[i] / 1000.0));
+      $display("point %2d  truth %9.1f ps  avg error %7.3f ps", i, points[i] / 1000.0,
+               rx_avg_error_ps());
+    end
+  endtask
+
+  task automatic test_slip();
+    longint slips_before;
+    real shift_fs;
+    slip_check_ref = 1'b1;
+    rx_phase_fs = 5.3e6;
+    settle_rx("before");
+    wait_samples(6);
+
+    // missing edges: stop the rx clock for two beats
+    slip_check_rx = 1'b0;
+    raw_check_rx = 1'b0;
+    slips_before = rx_slips;
+    rx_stop = 1'b1;
+    wait_samples(3);
+    if (rx_slips == slips_before) begin
+      $error("no rx slip while the rx clock was stopped");
+      errors++;
+    end
+    if (rx_avg_valid) begin
+      $error("rx average still valid with the rx clock stopped");
+      errors++;
+    end
+    rx_stop = 1'b0;
+    wait_samples(3);
+    settle_rx("after missing edges");
+    wait_samples(4);
+
+    // doubled edge: advance the rx clock by half a period just after its beat edge
+    slip_check_rx = 1'b0;
+    raw_check_rx = 1'b0;
+    slips_before = rx_slips;
+    if (sel == 0) @(posedge u_dut14.u_dmtd.u_rx_chan.edge_o);
+    else if (sel == 1) @(posedge u_dut10.u_dmtd.u_rx_chan.edge_o);
+    else @(posedge u_dut14_noext.u_dmtd.u_rx_chan.edge_o);
+    shift_fs = -REF_PERIOD_FS / 2.0;
+    rx_phase_fs = rx_phase_fs + shift_fs;
+    wait_samples(3);
+    if (rx_slips == slips_before) begin
+      $error("no rx slip after a doubled edge");
+      errors++;
+    end
+    settle_rx("after doubled edge");
+    wait_samples(8);
+    $display("rx slips seen: %0d", rx_slips);
+  endtask
+
+  task automatic check_periods(string what, real hlp_ppm);
+    real t_h;
+    real ref_expect;
+    real rx_expect;
+    real ext_expect;
+    real ref_sum;
+    real rx_sum;
+    int count;
+    int ext_edges;
+    t_h = hlp_nominal_fs / (1.0 + hlp_ppm * 1.0e-6);
+    ref_expect = REF_PERIOD_FS / (t_h - REF_PERIOD_FS);
+    rx_expect = rx_period_fs / (t_h - rx_period_fs);
+    ext_expect = 25.0 / (25.0 * t_h / EXT_PERIOD_FS - 4.0);
+    ref_sum = 0.0;
+    rx_sum = 0.0;
+    count = 0;
+    ext_edges = 0;
+
+    // the first ext period after a change spans both frequencies
+    while (count < 8 || ext_edges < 2) begin
+      ref_wait(1);
+      if (smp_valid) begin
+        if (fabs(real'(smp_ref_period) - ref_expect) > 30.0) begin
+          $error("%s: ref period %0d, expected %0.1f", what, smp_ref_period, ref_expect);
+          errors++;
+        end
+        if (smp_rx_ok && fabs(real'(smp_rx_period) - rx_expect) > 30.0) begin
+          $error("%s: rx period %0d, expected %0.1f", what, smp_rx_period, rx_expect);
+          errors++;
+        end
+        if (smp_ext_ok) begin
+          ext_edges++;
+          if (ext_edges > 1 && fabs(real'(smp_ext_period) - ext_expect) > 60.0) begin
+            $error("%s: ext period %0d, expected %0.1f", what, smp_ext_period, ext_expect);
+            errors++;
+          end
+        end
+        if (count < 8) begin
+          ref_sum += real'(smp_ref_period);
+          rx_sum += real'(smp_rx_period);
+          count++;
+        end
+      end
+    end
+    if (fabs(ref_sum / 8.0 - ref_expect) > 6.0 || fabs(rx_sum / 8.0 - rx_expect) > 6.0) begin
+      $error("%s: mean periods ref %0.1f rx %0.1f, expected %0.1f and %0.1f", what,
+             ref_sum / 8.0, rx_sum / 8.0, ref_expect, rx_expect);
+      errors++;
+    end
+    $display("%s: ref period %0.1f (expected %0.1f), rx %0.1f (expected %0.1f), ext %0d (expected %0.1f)",
+             what, ref_sum / 8.0, ref_expect, rx_sum / 8.0, rx_expect, smp_ext_period,
+             ext_expect);
+  endtask
+
+  task automatic test_ppm();
+    rx_phase_fs = 3.1e6;
+    slip_check_ref = 1'b0;
+    wait_samples(4);
+    check_periods("helper on frequency", 0.0);
+    set_helper_ppm(20.0);
+    wait_samples(3);
+    slip_check_ref = 1'b1;
+    slip_check_rx = 1'b1;
+    check_periods("helper +20 ppm", 20.0);
+    slip_check_ref = 1'b0;
+    slip_check_rx = 1'b0;
+    set_helper_ppm(-20.0);
+    wait_samples(3);
+    slip_check_ref = 1'b1;
+    slip_check_rx = 1'b1;
+    check_periods("helper -20 ppm", -20.0);
+  endtask
+
+  task automatic test_ext();
+    real points[4];
+    points[0] = 0.35e6;
+    points[1] = 1.42e6;
+    points[2] = 2.77e6;
+    points[3] = 3.96e6;
+    rx_phase_fs = 7.0e6;
+    slip_check_ref = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      raw_check_ext = 1'b0;
+      slip_check_ext = 1'b0;
+      ext_phase_fs = points[i] + 100.0e6 * real'(i);
+      wait_samples(14);
+      hlp_locked = 1'b0;
+      ref_wait(8);
+      hlp_locked = 1'b1;
+      #1000;
+      raw_check_ext = 1'b1;
+      slip_check_ext = 1'b1;
+      wait_samples(1);
+      if (ext_avg_valid) begin
+        $error("ext average valid right after a helper unlock");
+        errors++;
+      end
+      wait_ext_valid(12 << avg_log2);
+      check_ext_avg($sformatf("ext point %0d", i));
+      $display("ext point %0d  truth %7.1f ps  avg error %7.3f ps", i, points[i] / 1000.0,
+               ext_avg_error_ps());
+    end
+  endtask
+
+  task automatic test_link();
+    longint good;
+    rx_phase_fs = 11.7e6;
+    slip_check_ref = 1'b1;
+    settle_rx("first link-up");
+    for (int k = 0; k < 3; k++) begin
+      avg_log2 = (k == 0) ? 2 : (k == 1) ? 5 : 4;
+      cfg_avg_log2 = 4'(avg_log2);
+      wait_samples(2);
+
+      // link down: valid falls within two ref cycles and stays low
+      link_up = 1'b0;
+      ref_wait(2);
+      if (rx_avg_valid) begin
+        $error("rx average valid two cycles after link-down");
+        errors++;
+      end
+      wait_samples(3);
+      if (rx_avg_valid) begin
+        $error("rx average valid while the link is down");
+        errors++;
+      end
+
+      // link up with a new phase, whose first edge is a slip
+      slip_check_rx = 1'b0;
+      rx_phase_fs = rx_phase_fs + 6.1e6;
+      wait_samples(2);
+      link_epoch = link_epoch + 1'b1;
+      link_up = 1'b1;
+      samples_since_mark = 0;
+      #1000;
+      raw_check_rx = 1'b0;
+      wait_samples(2);
+      raw_check_rx = 1'b1;
+      wait_rx_valid(4 << avg_log2, good);
+      slip_check_rx = 1'b1;
+      check_count($sformatf("k=%0d after link-up", avg_log2), good, 1 << avg_log2);
+      check_rx_avg($sformatf("k=%0d after link-up", avg_log2));
+    end
+
+    // a flap shorter than the crossing still clears
+    link_up = 1'b0;
+    ref_wait(1);
+    link_epoch = link_epoch + 1'b1;
+    link_up = 1'b1;
+    samples_since_mark = 0;
+    ref_wait(1);
+    if (rx_avg_valid) begin
+      $error("rx average valid after a one-cycle link flap");
+      errors++;
+    end
+    wait_rx_valid(4 << avg_log2, good);
+    check_count("after a short flap", good, 1 << avg_log2);
+    check_rx_avg("after a short flap");
+  endtask
+
+  task automatic test_unlock();
+    longint good;
+    rx_phase_fs = 2.2e6;
+    slip_check_ref = 1'b1;
+    settle_rx("before unlock");
+    wait_ext_valid(12 << avg_log2);
+    hlp_locked = 1'b0;
+    ref_wait(2);
+    if (rx_avg_valid || ext_avg_valid) begin
+      $error("averages valid two cycles after helper unlock");
+      errors++;
+    end
+    repeat (6) begin
+      wait_samples(1);
+      if (rx_avg_valid || ext_avg_valid) begin
+        $error("averages valid while the helper is unlocked");
+        errors++;
+      end
+    end
+    hlp_locked = 1'b1;
+    samples_since_mark = 0;
+    #1000;
+    wait_rx_valid(4 << avg_log2, good);
+    check_count("after relock", good, 1 << avg_log2);
+    check_rx_avg("after relock");
+  endtask
+
+  task automatic test_dmtd_reset();
+    longint good;
+    longint count_before;
+    rx_phase_fs = 9.4e6;
+    slip_check_ref = 1'b1;
+    settle_rx("before dmtd reset");
+
+    // reset in the middle of a beat
+    wait_samples(1);
+    ref_wait(300);
+    slip_check_ref = 1'b0;
+    slip_check_rx = 1'b0;
+    raw_check_rx = 1'b0;
+    rst_dmtd_raw_n = 1'b0;
+    ref_wait(2);
+    if (dmtd_up || rx_avg_valid || ext_avg_valid || smp_ref_tag != 0 || rx_avg != 0) begin
+      $error("ref side not flushed during dmtd reset");
+      errors++;
+    end
+    count_before = sample_count;
+    ref_wait(2000);
+    if (sample_count != count_before) begin
+      $error("samples delivered during dmtd reset");
+      errors++;
+    end
+
+    // new epoch in the first dmtd cycle after the release
+    rst_dmtd_raw_n = 1'b1;
+    @(posedge rst_dmtd_n);
+    @(posedge ref_clk);
+    #1000;
+    link_epoch = link_epoch + 1'b1;
+    samples_since_mark = 0;
+    while (!dmtd_up) ref_wait(1);
+    wait_samples(3);
+    raw_check_rx = 1'b1;
+    slip_check_rx = 1'b1;
+    slip_check_ref = 1'b1;
+    wait_rx_valid(4 << avg_log2, good);
+    check_count("after dmtd reset", good, 1 << avg_log2);
+    check_rx_avg("after dmtd reset");
+  endtask
+
+  task automatic test_ref_reset();
+    longint good;
+    longint tag_before;
+    rx_phase_fs = 14.1e6;
+    slip_check_ref = 1'b1;
+    settle_rx("before ref reset");
+    wait_samples(1);
+    tag_before = longint'(smp_ref_tag);
+    ref_wait(500);
+    slip_check_rx = 1'b0;
+    raw_check_rx = 1'b0;
+    rst_ref_raw_n = 1'b0;
+    ref_wait(2);
+    if (dmtd_up || smp_valid || rx_avg_valid || smp_ref_tag != 0 || rx_avg != 0) begin
+      $error("ref side not cleared during ref reset");
+      errors++;
+    end
+    ref_wait(40000);
+
+    // new block length in the first ref cycle after the release
+    rst_ref_raw_n = 1'b1;
+    @(posedge rst_ref_n);
+    #1000;
+    avg_log2 = 3;
+    cfg_avg_log2 = 4'(avg_log2);
+    samples_since_mark = 0;
+    while (!dmtd_up) ref_wait(1);
+    if ((longint'(smp_ref_tag) - tag_before) < 2 * n_steps) begin
+      $error("tag counter restarted by a ref reset alone (%0d then %0d)", tag_before,
+             smp_ref_tag);
+      errors++;
+    end
+    raw_check_rx = 1'b1;
+    slip_check_rx = 1'b1;
+    wait_rx_valid(4 << avg_log2, good);
+    check_count("after ref reset", good, 1 << avg_log2);
+    check_rx_avg("after ref reset");
+  endtask
+
+  task automatic test_noext();
+    zero_check_ext = 1'b1;
+    rx_phase_fs = 4.4e6;
+    slip_check_ref = 1'b1;
+    settle_rx("without ext");
+    wait_samples(8);
+  endtask
+
+  initial begin
+    real start_time;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "acc";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("log2=%d", log2)) log2 = 14;
+    if (!$value$plusargs("noext=%d", noext)) noext = 0;
+    if (!$value$plusargs("hyst=%d", hyst)) hyst = 32;
+    if (!$value$plusargs("k=%d", avg_log2)) avg_log2 = 4;
+    if (!$value$plusargs("jitter_ps=%f", jitter_ps)) jitter_ps = 10.0;
+    if (!$value$plusargs("ext_jitter_ps=%f", ext_jitter_ps)) ext_jitter_ps = 10.0;
+    if (!$value$plusargs("rx_ppm=%f", rx_ppm)) rx_ppm = 0.0;
+    if (!$value$plusargs("raw_tol_ps=%f", raw_tol_ps)) raw_tol_ps = 50.0;
+    if (!$value$plusargs("avg_tol_ps=%f", avg_tol_ps)) avg_tol_ps = 4.0;
+    if (!$value$plusargs("ext_raw_tol_ps=%f", ext_raw_tol_ps)) ext_raw_tol_ps = 75.0;
+    if (!$value$plusargs("ext_avg_tol_ps=%f", ext_avg_tol_ps)) ext_avg_tol_ps = 12.0;
+    if (!$value$plusargs("max_ref_cycles=%d", max_ref_cycles)) max_ref_cycles = 20000000;
+
+    if (log2 == 10) sel = 1;
+    else if (log2 == 14 && noext != 0) sel = 2;
+    else if (log2 == 14) sel = 0;
+    else $fatal(1, "FAIL log2 must be 10 or 14");
+
+    n_steps = 1 << log2;
+    step_fs = REF_PERIOD_FS / real'(n_steps);
+    unit_fs = step_fs / 16.0;
+    jitter_fs = jitter_ps * 1000.0;
+    ext_jitter_fs = ext_jitter_ps * 1000.0;
+    for (int i = 0; i < 4; i++) rng_state[i] = {32'h2545F491, seed} * (2 * i + 3) + 64'h9E37;
+    hlp_nominal_fs = REF_PERIOD_FS * real'(n_steps + 1) / real'(n_steps);
+    hlp_period_fs = hlp_nominal_fs;
+    hlp_t0 = uniform(3) * REF_PERIOD_FS;
+    hlp_k = 0;
+    rx_period_fs = REF_PERIOD_FS / (1.0 + rx_ppm * 1.0e-6);
+    rx_phase_fs = 0.0;
+    ext_phase_fs = 0.0;
+
+    cfg_hyst = 8'(hyst);
+    cfg_avg_log2 = 4'(avg_log2);
+    link_up = 1'b1;
+    link_epoch = 8'd1;
+    hlp_locked = 1'b1;
+
+    start_time = $realtime;
+    start_up();
+    case (test_name)
+      "acc": test_acc();
+      "slip": test_slip();
+      "ppm": test_ppm();
+      "ext": test_ext();
+      "link": test_link();
+      "unlock": test_unlock();
+      "dmtd_reset": test_dmtd_reset();
+      "ref_reset": test_ref_reset();
+      "noext": test_noext();
+      default: $fatal(1, "FAIL unknown test %s", test_name);
+    endcase
+
+    $display("test %s N=2^%0d: %0d samples, rx ok missing in %0d, slips ref %0d rx %0d ext %0d",
+             test_name, log2, sample_count, rx_missing_count, ref_slips, rx_slips, ext_slips);
+    $display("worst raw rx error %0.3f ps, worst rx average error %0.3f ps", worst_raw_ps,
+             worst_avg_ps);
+    $display("worst raw ext error %0.3f ps, worst ext average error %0.3f ps", worst_ext_raw_ps,
+             worst_ext_avg_ps);
+    $display("simulated %0.3f ms", ($realtime - start_time) / 1.0e12);
+    if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
