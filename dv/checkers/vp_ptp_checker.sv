@@ -1,0 +1,195 @@
+// unit boundary: transmit stream, frame results and the record handshake
+module vp_ptp_checker (
+    input logic        clk_ref_i,
+    input logic        rst_ref_n_i,
+    input logic        tx_valid_o,
+    input logic [15:0] tx_data_o,
+    input logic        tx_sof_o,
+    input logic        tx_eof_o,
+    input logic [ 2:0] tx_tag_o,
+    input logic        tx_ready_i,
+    input logic        rec_valid_o,
+    input logic        rec_ready_i,
+    input logic [93:0] rec_t1_o,
+    input logic [93:0] rec_t2_o,
+    input logic [93:0] rec_t3_o,
+    input logic [93:0] rec_t4_o,
+    input logic [63:0] rec_cf_ms_o,
+    input logic [63:0] rec_cf_sm_o,
+    input logic [15:0] rec_seq_o,
+    input logic [14:0] ptp_drop_o,
+    input logic [ 9:0] ptp_evt_o
+);
+
+  default clocking cb @(posedge clk_ref_i);
+  endclocking
+  default disable iff (!rst_ref_n_i);
+
+  // a frame is open from its accepted sof word to its accepted eof word
+  logic tx_open;
+  always_ff @(posedge clk_ref_i or negedge rst_ref_n_i) begin
+    if (!rst_ref_n_i) tx_open <= 1'b0;
+    else if (tx_valid_o && tx_ready_i) tx_open <= !tx_eof_o;
+  end
+
+  a_tx_line_rate :
+  assert property (tx_open |-> tx_valid_o)
+  else $error("transmit word missing inside a frame");
+
+  a_tx_sof_only_first :
+  assert property (tx_valid_o && tx_open |-> !tx_sof_o)
+  else $error("sof inside an open frame");
+
+  a_tx_first_is_sof :
+  assert property (tx_valid_o && !tx_open |-> tx_sof_o)
+  else $error("frame does not start with sof");
+
+  a_tx_hold :
+  assert property (tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(
+      {tx_data_o, tx_sof_o, tx_eof_o, tx_tag_o}
+  ))
+  else $error("transmit word changed while waiting");
+
+  a_rec_hold :
+  assert property (rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      {rec_t1_o, rec_t2_o, rec_t3_o, rec_t4_o, rec_cf_ms_o, rec_cf_sm_o, rec_seq_o}
+  ))
+  else $error("record changed while offered");
+
+  // one result per frame
+  a_one_result :
+  assert property ($onehot0({ptp_drop_o, ptp_evt_o[0]}))
+  else $error("more than one result in a cycle");
+
+  a_result_with_frame :
+  assert property (ptp_evt_o[9] == |{ptp_drop_o, ptp_evt_o[0]})
+  else $error("frame result and frame event disagree");
+
+endmodule
+
+// exchange assembler invariants
+module vp_ptp_slave_checker (
+    input logic        clk_ref_i,
+    input logic        rst_ref_n_i,
+    input logic        frm_done_i,
+    input logic        ev_start,
+    input logic        ev_stamp,
+    input logic        ev_ann_to,
+    input logic        ev_dr_to,
+    input logic        ev_fu_to,
+    input logic        ev_release,
+    input logic        ev_reject,
+    input logic [ 1:0] outstanding,
+    input logic [ 1:0] t1_ok_r,
+    input logic [ 1:0] t3_ok_r,
+    input logic [ 1:0] t4_ok_r,
+    input logic        rel_slot,
+    input logic        rel_master_ok,
+    input logic        rel_epoch_ok,
+    input logic        rel_coarse,
+    input logic [15:0] rel_seq,
+    input logic        cmt_found,
+    input logic        cmt_restart,
+    input logic        active_i,
+    input logic        hold_valid_r,
+    input logic        stamp_arrives
+);
+
+  default clocking cb @(posedge clk_ref_i);
+  endclocking
+  default disable iff (!rst_ref_n_i);
+
+  a_one_outstanding :
+  assert property ($countones(outstanding) <= 1)
+  else $error("more than one Delay_Req outstanding");
+
+  a_one_event :
+  assert property ($onehot0(
+      {frm_done_i, ev_start, ev_stamp, ev_ann_to, ev_dr_to, ev_fu_to, ev_release || ev_reject}
+  ))
+  else $error("two assembler writers in one cycle");
+
+  // the four parts of a released record come from one slot and one master epoch
+  a_release_whole :
+  assert property (ev_release |-> t1_ok_r[rel_slot] && t3_ok_r[rel_slot] && t4_ok_r[rel_slot] &&
+      rel_master_ok && rel_epoch_ok && !rel_coarse)
+  else $error("incomplete or mixed record released");
+
+  a_stamp_not_lost :
+  assert property (hold_valid_r && !ev_stamp |-> !stamp_arrives)
+  else $error("transmit stamp overwrote a held one");
+
+  // release order: sequenceIds increase until the master changes or restarts
+  logic        seq_valid;
+  logic [15:0] seq_last;
+  always_ff @(posedge clk_ref_i or negedge rst_ref_n_i) begin
+    if (!rst_ref_n_i) begin
+      seq_valid <= 1'b0;
+      seq_last  <= 16'd0;
+    end else if (cmt_found || cmt_restart || ev_ann_to || !active_i) begin
+      seq_valid <= 1'b0;
+    end else if (ev_release) begin
+      seq_valid <= 1'b1;
+      seq_last  <= rel_seq;
+    end
+  end
+
+  logic [15:0] seq_distance;
+  assign seq_distance = rel_seq - seq_last;
+
+  a_release_order :
+  assert property (ev_release && seq_valid |-> seq_distance != 16'd0 && !seq_distance[15])
+  else $error("release out of sequenceId order");
+
+endmodule
+
+module vp_ptp_master_checker (
+    input logic       clk_ref_i,
+    input logic       rst_ref_n_i,
+    input logic [1:0] count_r
+);
+
+  default clocking cb @(posedge clk_ref_i);
+  endclocking
+  default disable iff (!rst_ref_n_i);
+
+  a_queue_bound :
+  assert property (count_r <= 2'd2)
+  else $error("Delay_Resp queue over two");
+
+endmodule
+
+bind vp_ptp vp_ptp_checker u_ptp_checker (.*);
+
+bind vp_ptp_slave vp_ptp_slave_checker u_slave_checker (
+    .clk_ref_i    (clk_ref_i),
+    .rst_ref_n_i  (rst_ref_n_i),
+    .frm_done_i   (frm_done_i),
+    .ev_start     (ev_start),
+    .ev_stamp     (ev_stamp),
+    .ev_ann_to    (ev_ann_to),
+    .ev_dr_to     (ev_dr_to),
+    .ev_fu_to     (ev_fu_to),
+    .ev_release   (ev_release),
+    .ev_reject    (ev_reject),
+    .outstanding  (outstanding),
+    .t1_ok_r      (t1_ok_r),
+    .t3_ok_r      (t3_ok_r),
+    .t4_ok_r      (t4_ok_r),
+    .rel_slot     (rel_slot),
+    .rel_master_ok(rel_master_ok),
+    .rel_epoch_ok (rel_epoch_ok),
+    .rel_coarse   (rel_coarse),
+    .rel_seq      (seq_r[rel_slot]),
+    .cmt_found    (cmt_found),
+    .cmt_restart  (cmt_restart),
+    .active_i     (active_i),
+    .hold_valid_r (hold_valid_r),
+    .stamp_arrives(stamp_arrives)
+);
+
+bind vp_ptp_master vp_ptp_master_checker u_master_checker (
+    .clk_ref_i  (clk_ref_i),
+    .rst_ref_n_i(rst_ref_n_i),
+    .count_r    (count_r)
+);

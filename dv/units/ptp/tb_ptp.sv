@@ -1,0 +1,1570 @@
+`timescale 1ps / 1fs
+
+module tb_ptp #(
+    parameter int MASTER_EN = 1
+);
+
+  `include "vp_model_dpi.svh"
+
+  localparam time PERIOD = 16000;
+  localparam int ID_DUT = 1;  // codec and assembler as the dut sees frames
+  localparam int ID_PEER = 2;  // codec of the far end
+  localparam int ID_GEN = 3;  // frames the far end sends
+  localparam longint PTP_MCAST = 48'h01_1B_19_00_00_00;
+  localparam bit [23:0] TLV_ORG = 24'h565054;
+  localparam bit [23:0] TLV_SUB = 24'h000001;
+  localparam int SEC_LSB = 46;
+
+  // drop indices
+  localparam int D_FCS = 0, D_PHY = 1, D_RUNT = 2, D_GIANT = 3, D_OVERFLOW = 4, D_NOT_PTP = 5;
+  localparam int D_VERSION = 6, D_MALFORMED = 7, D_TYPE = 8, D_SOURCE = 9, D_DUPLICATE = 10;
+  localparam int D_SEQUENCE = 11, D_EPOCH = 12, D_TS = 13, D_QUEUE = 14, ACCEPT = 15;
+  localparam int M_SYNC = 0, M_DREQ = 1, M_FUP = 8, M_DRESP = 9, M_ANN = 11, M_SIG = 12;
+  localparam int T_SYNC = 0, T_DREQ = 1, T_FUP = 2, T_DRESP = 3, T_ANN = 4, T_SIG = 5;
+
+  bit clk = 0;
+  always #(PERIOD / 2) clk = ~clk;
+  bit rst_n = 0;
+  longint cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // configuration
+  logic        cfg_enable = 0;
+  logic        cfg_role_master = 0;
+  logic [47:0] cfg_mac_addr = 48'h02_56_50_00_00_01;
+  logic [63:0] cfg_clock_id = 64'h0256_50FF_FE00_0001;
+  logic [15:0] cfg_port_num = 16'd1;
+  logic [ 7:0] cfg_domain = 8'd4;
+  logic [31:0] cfg_sync_interval = 0;
+  logic [31:0] cfg_announce_interval = 0;
+  logic [31:0] cfg_signal_interval = 0;
+  logic [ 7:0] cfg_log_sync = 8'hFD;
+  logic [ 7:0] cfg_log_announce = 8'h01;
+  logic [ 7:0] cfg_log_delay = 8'hFC;
+  logic [ 7:0] cfg_log_signal = 8'h02;
+  logic [31:0] cfg_fup_timeout = 0;
+  logic [31:0] cfg_dresp_timeout = 0;
+  logic [31:0] cfg_announce_timeout = 0;
+  logic [31:0] cfg_quality = 32'h80_81_FE_F8;
+  logic [31:0] cfg_quality2 = 32'h25_A0_4E5D;
+  logic [23:0] cfg_tlv_org = TLV_ORG;
+  logic [23:0] cfg_tlv_subtype = TLV_SUB;
+  logic [31:0] cfg_dtx = 32'h0012_3456;
+  logic [31:0] cfg_drx = 32'h0023_4567;
+  logic [31:0] cfg_trim = 32'hFFFF_FF9C;
+
+  // link and time of day
+  logic        link_up = 1;
+  logic [ 7:0] link_epoch = 8'd3;
+  logic [ 4:0] link_bitslide = 5'd11;
+  logic [47:0] tod_sec = 48'h0000_6553_F100;
+  logic [29:0] tod_ns = 30'd999_999_000;
+  logic [15:0] tod_frac = 16'h1234;
+  logic [ 7:0] tod_step_epoch = 8'd7;
+
+  always @(posedge clk) begin
+    if (tod_ns + 30'd16 >= 30'd1_000_000_000) begin
+      tod_ns  <= tod_ns + 30'd16 - 30'd1_000_000_000;
+      tod_sec <= tod_sec + 48'd1;
+    end else begin
+      tod_ns <= tod_ns + 30'd16;
+    end
+  end
+
+  function automatic bit [93:0] tod_now();
+    return {tod_sec, tod_ns, tod_frac};
+  endfunction
+
+  // time of day moved by a signed count of 2^-16 ns, normalized by the model
+  function automatic bit [93:0] tod_plus(longint sub);
+    bit [93:0] result;
+    vpm_ts_add_step({tod_sec, tod_ns, tod_frac}, 0, sub, result);
+    return result;
+  endfunction
+
+  // dut
+  logic        rx_valid = 0;
+  logic [15:0] rx_data = 0;
+  logic        rx_sof = 0;
+  logic        rx_eof = 0;
+  logic        rx_last_one = 0;
+  logic [ 2:0] rx_status = 0;
+  logic [ 3:0] rx_fnum = 0;
+  logic        rx_ts_valid = 0;
+  logic [ 3:0] rx_ts_fnum = 0;
+  logic [93:0] rx_ts = 0;
+  logic        rx_ts_coarse = 0;
+  logic [ 7:0] rx_ts_step_epoch = 0;
+  logic [ 7:0] rx_ts_link_epoch = 0;
+  wire         tx_valid;
+  wire  [15:0] tx_data;
+  wire         tx_sof;
+  wire         tx_eof;
+  wire         tx_last_one;
+  wire  [ 2:0] tx_tag;
+  logic        tx_ready = 1;
+  logic        tx_ts_valid = 0;
+  logic [ 2:0] tx_ts_tag = 0;
+  logic [93:0] tx_ts = 0;
+  logic [ 7:0] tx_ts_step_epoch = 0;
+  wire         rec_valid;
+  logic        rec_ready = 1;
+  wire  [93:0] rec_t1;
+  wire  [93:0] rec_t2;
+  wire  [93:0] rec_t3;
+  wire  [93:0] rec_t4;
+  wire  [63:0] rec_cf_ms;
+  wire  [63:0] rec_cf_sm;
+  wire  [31:0] rec_peer_dtx;
+  wire  [31:0] rec_peer_drx;
+  wire  [ 4:0] rec_peer_slide;
+  wire  [15:0] rec_seq;
+  wire         master_valid;
+  wire  [79:0] master_port_id;
+  wire         tlv_valid;
+  wire  [ 7:0] peer_epoch;
+  wire  [ 4:0] peer_slide;
+  wire  [31:0] peer_trim;
+  wire  [14:0] ptp_drop;
+  wire  [ 9:0] ptp_evt;
+
+  vp_ptp #(
+      .VP_MASTER_EN(MASTER_EN)
+  ) dut (
+      .clk_ref_i              (clk),
+      .rst_ref_n_i            (rst_n),
+      .cfg_enable_i           (cfg_enable),
+      .cfg_role_master_i      (cfg_role_master),
+      .cfg_mac_addr_i         (cfg_mac_addr),
+      .cfg_clock_id_i         (cfg_clock_id),
+      .cfg_port_num_i         (cfg_port_num),
+      .cfg_domain_i           (cfg_domain),
+      .cfg_sync_interval_i    (cfg_sync_interval),
+      .cfg_announce_interval_i(cfg_announce_interval),
+      .cfg_signal_interval_i  (cfg_signal_interval),
+      .cfg_log_sync_i         (cfg_log_sync),
+      .cfg_log_announce_i     (cfg_log_announce),
+      .cfg_log_delay_i        (cfg_log_delay),
+      .cfg_log_signal_i       (cfg_log_signal),
+      .cfg_fup_timeout_i      (cfg_fup_timeout),
+      .cfg_dresp_timeout_i    (cfg_dresp_timeout),
+      .cfg_announce_timeout_i (cfg_announce_timeout),
+      .cfg_quality_i          (cfg_quality),
+      .cfg_quality2_i         (cfg_quality2),
+      .cfg_tlv_org_i          (cfg_tlv_org),
+      .cfg_tlv_subtype_i      (cfg_tlv_subtype),
+      .cfg_dtx_i              (cfg_dtx),
+      .cfg_drx_i              (cfg_drx),
+      .cfg_trim_i             (cfg_trim),
+      .link_up_i              (link_up),
+      .link_epoch_i           (link_epoch),
+      .link_bitslide_i        (link_bitslide),
+      .tod_sec_i              (tod_sec),
+      .tod_ns_i               (tod_ns),
+      .tod_step_epoch_i       (tod_step_epoch),
+      .rx_valid_i             (rx_valid),
+      .rx_data_i              (rx_data),
+      .rx_sof_i               (rx_sof),
+      .rx_eof_i               (rx_eof),
+      .rx_last_one_i          (rx_last_one),
+      .rx_status_i            (rx_status),
+      .rx_fnum_i              (rx_fnum),
+      .rx_ts_valid_i          (rx_ts_valid),
+      .rx_ts_fnum_i           (rx_ts_fnum),
+      .rx_ts_i                (rx_ts),
+      .rx_ts_coarse_i         (rx_ts_coarse),
+      .rx_ts_step_epoch_i     (rx_ts_step_epoch),
+      .rx_ts_link_epoch_i     (rx_ts_link_epoch),
+      .tx_valid_o             (tx_valid),
+      .tx_data_o              (tx_data),
+      .tx_sof_o               (tx_sof),
+      .tx_eof_o               (tx_eof),
+      .tx_last_one_o          (tx_last_one),
+      .tx_tag_o               (tx_tag),
+      .tx_ready_i             (tx_ready),
+      .tx_ts_valid_i          (tx_ts_valid),
+      .tx_ts_tag_i            (tx_ts_tag),
+      .tx_ts_i                (tx_ts),
+      .tx_ts_step_epoch_i     (tx_ts_step_epoch),
+      .rec_valid_o            (rec_valid),
+      .rec_ready_i            (rec_ready),
+      .rec_t1_o               (rec_t1),
+      .rec_t2_o               (rec_t2),
+      .rec_t3_o               (rec_t3),
+      .rec_t4_o               (rec_t4),
+      .rec_cf_ms_o            (rec_cf_ms),
+      .rec_cf_sm_o            (rec_cf_sm),
+      .rec_peer_dtx_o         (rec_peer_dtx),
+      .rec_peer_drx_o         (rec_peer_drx),
+      .rec_peer_slide_o       (rec_peer_slide),
+      .rec_seq_o              (rec_seq),
+      .master_valid_o         (master_valid),
+      .master_port_id_o       (master_port_id),
+      .tlv_valid_o            (tlv_valid),
+      .peer_epoch_o           (peer_epoch),
+      .peer_slide_o           (peer_slide),
+      .peer_trim_o            (peer_trim),
+      .ptp_drop_o             (ptp_drop),
+      .ptp_evt_o              (ptp_evt)
+  );
+
+  // bookkeeping
+  string test_name;
+  int seed;
+  int errors = 0;
+  bit debug = 0;
+  int drop_count[15];
+  int evt_count[10];
+  int model_released = 0;
+  int records_seen = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", cyc, msg);
+  endtask
+
+  task automatic check_eq(string what, longint got, longint want);
+    if (got != want) fail($sformatf("%s: got 0x%0h, want 0x%0h", what, got, want));
+  endtask
+
+  // far end identity
+  logic [63:0] peer_clock_id = 64'h00AA_BBFF_FECC_0042;
+  logic [15:0] peer_port = 16'd3;
+  logic [47:0] peer_mac = 48'h02_AA_BB_CC_00_42;
+
+  function automatic bit dut_is_master();
+    return (MASTER_EN != 0) && cfg_role_master;
+  endfunction
+
+  task automatic config_codecs();
+    // the dut as a receiver, and the far end as a receiver of dut frames
+    vpm_codec_config(ID_DUT, cfg_mac_addr, cfg_domain, cfg_enable, dut_is_master(), cfg_clock_id,
+                     cfg_port_num, cfg_tlv_org, cfg_tlv_subtype);
+    vpm_codec_config(ID_PEER, peer_mac, cfg_domain, 1, !dut_is_master(), peer_clock_id, peer_port,
+                     cfg_tlv_org, cfg_tlv_subtype);
+    vpm_codec_config(ID_GEN, peer_mac, cfg_domain, 1, !dut_is_master(), peer_clock_id, peer_port,
+                     cfg_tlv_org, cfg_tlv_subtype);
+  endtask
+
+  // ------------------------------------------------------------------
+  // receive driver
+
+  typedef struct {
+    byte data[];
+    int len;
+    int status;
+    bit has_ts;
+    bit [93:0] ts;
+    bit coarse;
+    bit [7:0] step;
+    bit [7:0] link;
+  } rx_frame_t;
+
+  rx_frame_t rx_started[$];
+  bit [93:0] last_rx_stamp;
+  int rx_idle_pct = 0;
+  bit [3:0] fnum_next = 0;
+
+  // stamp modes
+  localparam int TS_EARLY = 0, TS_AT_SOF = 1, TS_NONE = 2, TS_WRONG = 3;
+
+  task automatic drive_frame(byte data[], int len, int status = 0, int ts_mode = TS_EARLY,
+                             int gap = 2, bit coarse = 0, int step = -1, int link = -1);
+    rx_frame_t f;
+    int words = (len + 1) / 2;
+    bit [93:0] stamp = tod_now();
+    if (gap == 0 && ts_mode == TS_EARLY) ts_mode = TS_AT_SOF;
+    last_rx_stamp = stamp;
+    f.data = data;
+    f.len = len;
+    f.status = status;
+    f.has_ts = (ts_mode == TS_EARLY) || (ts_mode == TS_AT_SOF);
+    f.ts = stamp;
+    f.coarse = coarse;
+    f.step = (step < 0) ? tod_step_epoch : step[7:0];
+    f.link = (link < 0) ? link_epoch : link[7:0];
+    for (int i = 0; i < gap; i++) begin
+      @(negedge clk);
+      rx_valid = 0;
+      rx_sof = 0;
+      rx_eof = 0;
+      rx_ts_valid = 0;
+      if (ts_mode != TS_NONE && ts_mode != TS_AT_SOF && i == gap - 1) begin
+        rx_ts_valid = 1;
+        rx_ts_fnum = (ts_mode == TS_WRONG) ? fnum_next + 4'd5 : fnum_next;
+        rx_ts = stamp;
+        rx_ts_coarse = coarse;
+        rx_ts_step_epoch = f.step;
+        rx_ts_link_epoch = f.link;
+      end
+    end
+    rx_started.push_back(f);
+    for (int w = 0; w < words; w++) begin
+      @(negedge clk);
+      rx_ts_valid = 0;
+      if (w == 0 && ts_mode == TS_AT_SOF) begin
+        rx_ts_valid = 1;
+        rx_ts_fnum = fnum_next;
+        rx_ts = stamp;
+        rx_ts_coarse = coarse;
+        rx_ts_step_epoch = f.step;
+        rx_ts_link_epoch = f.link;
+      end
+      while (w > 0 && ($urandom % 100) < rx_idle_pct) begin
+        rx_valid = 0;
+        rx_sof = 0;
+        rx_eof = 0;
+        @(negedge clk);
+      end
+      rx_valid = 1;
+      rx_sof = (w == 0);
+      rx_eof = (w == words - 1);
+      rx_fnum = fnum_next;
+      rx_data = {(2 * w + 1 < len) ? data[2*w+1] : 8'h00, data[2*w]};
+      rx_last_one = (w == words - 1) && (len % 2 == 1);
+      rx_status = (w == words - 1) ? status[2:0] : 3'd0;
+    end
+    @(negedge clk);
+    rx_valid = 0;
+    rx_sof = 0;
+    rx_eof = 0;
+    rx_ts_valid = 0;
+    fnum_next = fnum_next + 4'd1;
+  endtask
+
+  // ------------------------------------------------------------------
+  // message builders on the far end codec
+
+  // the dpi takes fixed arrays only
+  task automatic encode(ref byte frame[], ref int len);
+    byte buffer[2048];
+    len = vpm_msg_encode(ID_GEN, buffer);
+    frame = new[len];
+    for (int i = 0; i < len; i++) frame[i] = buffer[i];
+  endtask
+
+  function automatic int decode(int id, byte data[], int status = 0);
+    byte buffer[2048];
+    foreach (data[i]) buffer[i] = data[i];
+    return vpm_msg_decode(id, buffer, data.size(), status);
+  endfunction
+
+  task automatic build(int msg_type, int seq, ref byte frame[], ref int len);
+    vpm_msg_begin(ID_GEN, msg_type);
+    vpm_msg_set(ID_GEN, VPM_SEQ, seq);
+    encode(frame, len);
+  endtask
+
+  task automatic send(int msg_type, int seq, int ts_mode = TS_EARLY, int gap = 2, bit coarse = 0,
+                      int step = -1, int link = -1);
+    byte f[];
+    int len;
+    build(msg_type, seq, f, len);
+    drive_frame(f, len, 0, ts_mode, gap, coarse, step, link);
+  endtask
+
+  task automatic begin_msg(int msg_type, int seq);
+    vpm_msg_begin(ID_GEN, msg_type);
+    vpm_msg_set(ID_GEN, VPM_SEQ, seq);
+  endtask
+
+  task automatic send_built(int ts_mode = TS_EARLY, int gap = 2, bit coarse = 0, int status = 0);
+    byte f[];
+    int len;
+    encode(f, len);
+    drive_frame(f, len, status, ts_mode, gap, coarse);
+  endtask
+
+  // follow_up, delay_resp and signaling from the far end master
+  task automatic send_fup(int seq, bit [93:0] t1, int epoch, int gap = 2);
+    begin_msg(M_FUP, seq);
+    vpm_msg_set(ID_GEN, VPM_TS_SEC, t1[93:46]);
+    vpm_msg_set(ID_GEN, VPM_TS_NS, t1[45:16]);
+    vpm_msg_set(ID_GEN, VPM_CORRECTION, t1[15:0]);
+    vpm_msg_set(ID_GEN, VPM_TYPE_SPECIFIC, epoch << 24);
+    send_built(TS_EARLY, gap);
+  endtask
+
+  task automatic send_dresp(int seq, bit [93:0] t4, int epoch, bit coarse = 0, int gap = 2);
+    begin_msg(M_DRESP, seq);
+    vpm_msg_set(ID_GEN, VPM_TS_SEC, t4[93:46]);
+    vpm_msg_set(ID_GEN, VPM_TS_NS, t4[45:16]);
+    vpm_msg_set(ID_GEN, VPM_CORRECTION, -longint'(t4[15:0]));
+    vpm_msg_set(ID_GEN, VPM_TYPE_SPECIFIC, (epoch << 24) | (coarse << 16));
+    vpm_msg_set(ID_GEN, VPM_TARGET_CLOCK_ID, cfg_clock_id);
+    vpm_msg_set(ID_GEN, VPM_TARGET_PORT, cfg_port_num);
+    send_built(TS_EARLY, gap);
+  endtask
+
+  task automatic send_tlv(int seq, int epoch, int gap = 2);
+    begin_msg(M_SIG, seq);
+    vpm_msg_set(ID_GEN, VPM_TLV_EPOCH, epoch);
+    vpm_msg_set(ID_GEN, VPM_TLV_SLIDE, 5'd17);
+    vpm_msg_set(ID_GEN, VPM_TLV_TX_DELAY, 32'h0001_2345);
+    vpm_msg_set(ID_GEN, VPM_TLV_RX_DELAY, 32'h0002_3456);
+    vpm_msg_set(ID_GEN, VPM_TLV_TRIM, -12);
+    send_built(TS_EARLY, gap);
+  endtask
+
+  task automatic send_sync(int seq, int gap = 2, bit coarse = 0, int step = -1, int link = -1);
+    begin_msg(M_SYNC, seq);
+    vpm_msg_set(ID_GEN, VPM_CORRECTION, 64'd77);
+    begin
+      byte f[];
+      int len;
+      encode(f, len);
+      drive_frame(f, len, 0, TS_EARLY, gap, coarse, step, link);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // transmit side: ready, stamps, capture, pcap
+
+  int ready_low_pct = 0;
+  bit tx_open = 0;
+  byte tx_bytes[$];
+  int tx_tag_cur;
+  longint tx_sof_cycle;
+  int tx_frames = 0;
+  int pcap_fd = 0;
+  int pcap_frames = 0;
+  bit stamp_hold = 0;  // tests can hold back transmit stamps
+  bit tx_found;
+
+  typedef struct {
+    byte data[];
+    int tag;
+    bit [93:0] stamp;
+    bit [7:0] step;
+    bit [7:0] link;
+    longint cycle;
+  } tx_frame_t;
+  tx_frame_t tx_done[$];
+
+  typedef struct {
+    longint due;
+    int tag;
+    bit [93:0] ts;
+    bit [7:0] step;
+  } stamp_t;
+  stamp_t stamps_due[$];
+  int stamp_delay = 6;
+  bit [93:0] stamp_of_tag[8];
+
+  always @(negedge clk) begin
+    if (!tx_open && ($urandom % 100) < ready_low_pct) tx_ready = 0;
+    else tx_ready = 1;
+    tx_ts_valid = 0;
+    if (stamps_due.size() > 0 && stamps_due[0].due <= cyc && !stamp_hold) begin
+      tx_ts_valid = 1;
+      tx_ts_tag = stamps_due[0].tag[2:0];
+      tx_ts = stamps_due[0].ts;
+      tx_ts_step_epoch = stamps_due[0].step;
+      void'(stamps_due.pop_front());
+    end
+  end
+
+  task automatic pcap_open(string name);
+    pcap_fd = $fopen(name, "wb");
+    if (pcap_fd == 0) fail($sformatf("cannot open %s", name));
+    // little-endian pcap header, ethernet link type
+    $fwrite(pcap_fd, "%c%c%c%c", 8'hD4, 8'hC3, 8'hB2, 8'hA1);
+    $fwrite(pcap_fd, "%c%c%c%c", 8'h02, 8'h00, 8'h04, 8'h00);
+    $fwrite(pcap_fd, "%c%c%c%c%c%c%c%c", 0, 0, 0, 0, 0, 0, 0, 0);
+    $fwrite(pcap_fd, "%c%c%c%c", 8'hFF, 8'hFF, 8'h00, 8'h00);
+    $fwrite(pcap_fd, "%c%c%c%c", 8'h01, 8'h00, 8'h00, 8'h00);
+  endtask
+
+  task automatic pcap_put32(int value);
+    $fwrite(pcap_fd, "%c%c%c%c", value[7:0], value[15:8], value[23:16], value[31:24]);
+  endtask
+
+  task automatic pcap_write(byte data[]);
+    int len = (data.size() < 60) ? 60 : data.size();
+    longint us = cyc * 16 / 1000;
+    if (pcap_fd == 0) return;
+    pcap_put32(int'(us / 1000000));
+    pcap_put32(int'(us % 1000000));
+    pcap_put32(len);
+    pcap_put32(len);
+    for (int i = 0; i < len; i++) $fwrite(pcap_fd, "%c", (i < data.size()) ? data[i] : 8'h00);
+    pcap_frames++;
+  endtask
+
+  // tshark must decode every frame as PTPv2 with nothing malformed
+  task automatic tshark_check(string name, int frames);
+    string cmd;
+    int rc;
+    $fflush(pcap_fd);
+    $fclose(pcap_fd);
+    pcap_fd = 0;
+    cmd = $sformatf({"out=$(tshark -r %s -V 2>&1) || exit 2; ",
+                     "echo \"$out\" > %s.txt; ",
+                     "echo \"$out\" | grep -qi -e malformed -e 'Severity level: Error' && exit 3; ",
+                     "n=$(echo \"$out\" | grep -c '^Precision Time Protocol (IEEE1588)'); ",
+                     "[ \"$n\" -eq %0d ] || exit 4; exit 0"}, name, name, frames);
+    rc = $system(cmd);
+    if (rc != 0) fail($sformatf("tshark check of %s failed (status %0d)", name, rc));
+    else $display("tshark: %0d frames in %s decode as PTPv2, none malformed", frames, name);
+  endtask
+
+  // ------------------------------------------------------------------
+  // cycle monitor: model calls in event order, then result checks
+
+  typedef struct {
+    longint due;
+    int verdict;
+    int evt;
+  } expect_t;
+  expect_t results_due[$];
+
+  typedef struct {
+    bit [93:0] t1, t2, t3, t4;
+    longint cf_ms, cf_sm;
+    int dtx, drx, slide, seq;
+  } rec_t;
+  rec_t rec_expected[$];
+
+  rx_frame_t rx_cur;
+  byte rx_bytes[$];
+  bit rx_in_frame = 0;
+  rx_frame_t commit_due[$];
+  longint commit_cycle[$];
+  bit model_on = 1;
+  int master_known = 0;
+  logic [79:0] master_slave_id;
+  int master_queue = 0;
+
+  task automatic collect_records(int released);
+    for (int i = 0; i < released; i++) begin
+      rec_t r;
+      vpm_asm_record(ID_DUT, i, r.t1, r.t2, r.t3, r.t4, r.cf_ms, r.cf_sm, r.dtx, r.drx, r.slide,
+                     r.seq);
+      rec_expected.push_back(r);
+    end
+    model_released += released;
+  endtask
+
+  // a master's own checks 8 to 12 (the assembler model is the slave's)
+  function automatic int master_verdict(rx_frame_t f, int verdict);
+    logic [79:0] src;
+    if (verdict != ACCEPT) return verdict;
+    if (!f.has_ts) return D_TS;
+    src = {vpm_msg_get(ID_DUT, VPM_CLOCK_ID), 16'(vpm_msg_get(ID_DUT, VPM_PORT))};
+    if (master_known && src != master_slave_id) return D_SOURCE;
+    if (f.step != tod_step_epoch || f.link != link_epoch) return D_EPOCH;
+    if (master_queue == 2) return D_QUEUE;
+    master_known = 1;
+    master_slave_id = src;
+    master_queue++;
+    return ACCEPT;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_in_frame <= 0;
+    end else begin
+      // events of the previous cycle that the model must see first
+      if (model_on && !dut_is_master() && (ptp_evt[3] || ptp_evt[4] || ptp_evt[5])) begin
+        int evt, released, applied;
+        int which;
+        which = ptp_evt[5] ? VPM_TIMEOUT_ANNOUNCE : ptp_evt[4] ? VPM_TIMEOUT_DRESP : VPM_TIMEOUT_FUP0;
+        applied = vpm_asm_timeout(ID_DUT, which, tod_step_epoch, link_epoch, evt, released);
+        if (!applied && which == VPM_TIMEOUT_FUP0)
+          applied = vpm_asm_timeout(ID_DUT, VPM_TIMEOUT_FUP1, tod_step_epoch, link_epoch, evt,
+                                    released);
+        if (!applied) fail("the dut timed out where the model has nothing to time out");
+        collect_records(released);
+      end
+
+      if (!link_up || !cfg_enable) master_known = 0;
+      if (!cfg_enable) master_queue = 0;
+
+      // transmit words
+      if (tx_valid && tx_ready) begin
+        if (tx_sof) begin
+          if (tx_open) fail("tx_sof inside an open frame");
+          tx_open = 1;
+          tx_bytes.delete();
+          tx_tag_cur = tx_tag;
+          tx_sof_cycle = cyc;
+          begin
+            stamp_t s;
+            s.due = cyc + stamp_delay;
+            s.tag = tx_tag;
+            s.ts = tod_plus(16 << 16);
+            s.step = tod_step_epoch;
+            stamps_due.push_back(s);
+            stamp_of_tag[tx_tag] = s.ts;
+          end
+          if (model_on && !dut_is_master() && tx_tag == T_DREQ) begin
+            void'(vpm_asm_dreq_sent(ID_DUT));
+          end
+        end else if (!tx_open) begin
+          fail("transmit word outside a frame");
+        end
+        tx_bytes.push_back(tx_data[7:0]);
+        tx_bytes.push_back(tx_data[15:8]);
+        if (tx_eof) begin
+          tx_frame_t t;
+          t.data = new[tx_bytes.size()];
+          foreach (tx_bytes[i]) t.data[i] = tx_bytes[i];
+          t.tag = tx_tag_cur;
+          t.cycle = tx_sof_cycle;
+          tx_done.push_back(t);
+          tx_open = 0;
+          tx_frames++;
+          pcap_write(t.data);
+          if (dut_is_master() && tx_tag_cur == T_DRESP) master_queue--;
+        end
+      end
+
+      // transmit stamp handed to the model once the dut can apply it
+      if (model_on && !dut_is_master() && tx_ts_valid && tx_ts_tag == T_DREQ) begin
+        int evt, released;
+        void'(vpm_asm_tx_stamp(ID_DUT, tx_ts, tx_ts_step_epoch, link_epoch, tod_step_epoch,
+                               link_epoch, evt, released));
+        collect_records(released);
+      end
+
+      // received frames as driven
+      if (rx_valid && rx_sof) begin
+        rx_cur = rx_started.pop_front();
+        rx_in_frame <= 1;
+      end
+      if (rx_valid && (rx_sof || rx_in_frame) && rx_eof) begin
+        rx_in_frame <= 0;
+        commit_due.push_back(rx_cur);
+        commit_cycle.push_back(cyc + 1);
+      end
+
+      // commit in the cycle after the eof word
+      if (commit_cycle.size() > 0 && commit_cycle[0] == cyc) begin
+        rx_frame_t f;
+        expect_t e;
+        int verdict;
+        f = commit_due.pop_front();
+        void'(commit_cycle.pop_front());
+        verdict = decode(ID_DUT, f.data, f.status);
+        e.evt = 0;
+        if (dut_is_master()) begin
+          verdict = master_verdict(f, verdict);
+        end else if (model_on) begin
+          int evt, released;
+          verdict = vpm_asm_receive(ID_DUT, verdict, f.has_ts, f.ts, f.coarse, f.step, f.link,
+                                    tod_step_epoch, link_epoch, evt, released);
+          e.evt = evt;
+            collect_records(released);
+        end else if (verdict == ACCEPT && !f.has_ts) begin
+          verdict = D_TS;
+        end
+        e.due = cyc + 1;
+        e.verdict = verdict;
+        results_due.push_back(e);
+      end
+
+      if (debug && (ptp_evt != 0 || ptp_drop != 0))
+        $display("[%0d] evt=%b drop=%b", cyc, ptp_evt, ptp_drop);
+      if (debug && tx_valid && tx_ready && tx_sof) $display("[%0d] tx tag %0d", cyc, tx_tag);
+
+      // results two cycles after the eof word
+      for (int i = 0; i < 15; i++) if (ptp_drop[i]) drop_count[i]++;
+      for (int i = 0; i < 10; i++) if (ptp_evt[i]) evt_count[i]++;
+      if (ptp_evt[9]) begin
+        if (results_due.size() == 0 || results_due[0].due != cyc) begin
+          fail("frame result without a frame");
+        end else begin
+          expect_t e;
+          e = results_due.pop_front();
+          if (e.verdict == ACCEPT) begin
+            if (!ptp_evt[0] || ptp_drop != 0)
+              fail($sformatf("frame should be accepted, drop=%b", ptp_drop));
+          end else if (ptp_evt[0] || ptp_drop != 15'(1 << e.verdict)) begin
+            fail($sformatf("frame should drop with reason %0d, drop=%b accept=%b", e.verdict,
+                           ptp_drop, ptp_evt[0]));
+          end
+          if (model_on && !dut_is_master()) begin
+            if (ptp_evt[6] != e.evt[6]) fail("master restart event differs from the model");
+            if (ptp_evt[8] != e.evt[8]) fail("master found event differs from the model");
+          end
+        end
+      end else if (ptp_drop != 0 || ptp_evt[0]) begin
+        fail("frame result outside its cycle");
+      end
+      if (results_due.size() > 0 && results_due[0].due < cyc) begin
+        fail("missing frame result");
+        void'(results_due.pop_front());
+      end
+
+      // records handed to vp_cal
+      if (rec_valid && rec_ready) begin
+        records_seen++;
+        if (model_on && !dut_is_master()) begin
+          if (rec_expected.size() == 0) begin
+            fail("record released that the model does not release");
+          end else begin
+            rec_t r;
+            r = rec_expected.pop_front();
+            check_eq("rec t1", rec_t1, r.t1);
+            check_eq("rec t2", rec_t2, r.t2);
+            check_eq("rec t3", rec_t3, r.t3);
+            check_eq("rec t4", rec_t4, r.t4);
+            check_eq("rec cf_ms", rec_cf_ms, r.cf_ms);
+            check_eq("rec cf_sm", rec_cf_sm, r.cf_sm);
+            check_eq("rec peer dtx", rec_peer_dtx, r.dtx);
+            check_eq("rec peer drx", rec_peer_drx, r.drx);
+            check_eq("rec peer slide", rec_peer_slide, r.slide);
+            check_eq("rec seq", rec_seq, r.seq);
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // helpers for tests
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_tx(int tag, output tx_frame_t t, input int limit = 20000,
+                         input bit optional = 0, output bit found);
+    int waited = 0;
+    found = 0;
+    forever begin
+      while (tx_done.size() > 0) begin
+        t = tx_done.pop_front();
+        if (t.tag == tag) begin
+          found = 1;
+          return;
+        end
+      end
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        if (!optional) fail($sformatf("no frame with tag %0d within %0d cycles", tag, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic enable_role(bit master);
+    @(negedge clk);
+    cfg_enable = 0;
+    cycles(2);
+    cfg_role_master = master;
+    config_codecs();
+    vpm_asm_init(ID_DUT, cfg_clock_id, cfg_port_num);
+    @(negedge clk);
+    cfg_enable = 1;
+    config_codecs();
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 0;
+    cycles(3);
+    rst_n = 1;
+    tx_open = 0;
+    stamps_due.delete();
+    tx_done.delete();
+    fnum_next = 0;
+  endtask
+
+  // the far end master appears: announce, then its tlv
+  task automatic find_master(int tlv_epoch);
+    send(M_ANN, 100);
+    send_tlv(200, tlv_epoch);
+    cycles(4);
+    if (!master_valid) fail("master not found after its announce");
+    check_eq("master port id", master_port_id, {peer_clock_id, peer_port});
+    if (!tlv_valid) fail("tlv not stored");
+  endtask
+
+  // one exchange from the far end master, answering the dut's delay_req
+  task automatic exchange(int seq, int epoch, bit fup_late = 0, bit coarse_t4 = 0,
+                          int dresp_epoch = -1);
+    tx_frame_t dreq;
+    bit [93:0] t1 = tod_plus(-(1000 << 16) + 'h0777);
+    int dreq_seq;
+    send_sync(seq);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    dreq_seq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+    if (!fup_late) send_fup(seq, t1, epoch);
+    cycles(10);
+    send_dresp(dreq_seq, tod_plus('h0ABC), (dresp_epoch < 0) ? epoch :
+               dresp_epoch, coarse_t4);
+  endtask
+
+  // ------------------------------------------------------------------
+  // field checks of the frames the dut sends
+
+  task automatic check_common(tx_frame_t t, int msg_type, int len);
+    check_eq("far end verdict", decode(ID_PEER, t.data), ACCEPT);
+    if (t.data.size() != 14 + len)
+      fail($sformatf("type %0d frame length %0d", msg_type, t.data.size()));
+    check_eq("dst", vpm_msg_get(ID_PEER, VPM_DST), PTP_MCAST);
+    check_eq("src", vpm_msg_get(ID_PEER, VPM_SRC), cfg_mac_addr);
+    check_eq("ethertype", vpm_msg_get(ID_PEER, VPM_ETHERTYPE), 16'h88F7);
+    check_eq("type", vpm_msg_get(ID_PEER, VPM_TYPE), msg_type);
+    check_eq("majorSdoId", vpm_msg_get(ID_PEER, VPM_MAJOR_SDO), 0);
+    check_eq("version", vpm_msg_get(ID_PEER, VPM_VERSION), 8'h12);
+    check_eq("length", vpm_msg_get(ID_PEER, VPM_LENGTH), len);
+    check_eq("domain", vpm_msg_get(ID_PEER, VPM_DOMAIN), cfg_domain);
+    check_eq("minorSdoId", vpm_msg_get(ID_PEER, VPM_MINOR_SDO), 0);
+    check_eq("flags", vpm_msg_get(ID_PEER, VPM_FLAGS), msg_type == M_SYNC ? 16'h0200 : 0);
+    check_eq("clock id", vpm_msg_get(ID_PEER, VPM_CLOCK_ID), cfg_clock_id);
+    check_eq("port", vpm_msg_get(ID_PEER, VPM_PORT), cfg_port_num);
+    case (msg_type)
+      M_SYNC: check_eq("control", vpm_msg_get(ID_PEER, VPM_CONTROL), 0);
+      M_DREQ: check_eq("control", vpm_msg_get(ID_PEER, VPM_CONTROL), 1);
+      M_FUP: check_eq("control", vpm_msg_get(ID_PEER, VPM_CONTROL), 2);
+      M_DRESP: check_eq("control", vpm_msg_get(ID_PEER, VPM_CONTROL), 3);
+      default: check_eq("control", vpm_msg_get(ID_PEER, VPM_CONTROL), 5);
+    endcase
+    case (msg_type)
+      M_SYNC, M_FUP: check_eq("log interval", vpm_msg_get(ID_PEER, VPM_LOG_INTERVAL), cfg_log_sync);
+      M_DREQ: check_eq("log interval", vpm_msg_get(ID_PEER, VPM_LOG_INTERVAL), 8'h7F);
+      M_DRESP: check_eq("log interval", vpm_msg_get(ID_PEER, VPM_LOG_INTERVAL), cfg_log_delay);
+      M_ANN: check_eq("log interval", vpm_msg_get(ID_PEER, VPM_LOG_INTERVAL), cfg_log_announce);
+      default: check_eq("log interval", vpm_msg_get(ID_PEER, VPM_LOG_INTERVAL), cfg_log_signal);
+    endcase
+    if (msg_type != M_FUP && msg_type != M_DRESP) begin
+      check_eq("correction", vpm_msg_get(ID_PEER, VPM_CORRECTION), 0);
+      check_eq("type specific", vpm_msg_get(ID_PEER, VPM_TYPE_SPECIFIC), 0);
+    end
+  endtask
+
+  function automatic int octet(byte data[], int index);
+    return int'({data[index]});
+  endfunction
+
+  // originTimestamp within a few cycles of the time the frame was chosen
+  task automatic check_origin(tx_frame_t t);
+    longint sec = vpm_msg_get(ID_PEER, VPM_TS_SEC);
+    longint ns = vpm_msg_get(ID_PEER, VPM_TS_NS);
+    longint now_ns = longint'(tod_sec) * 1000000000 + tod_ns;
+    longint then_ns = sec * 1000000000 + ns;
+    longint age = now_ns - then_ns;
+    if (ns >= 1000000000 || age < 0 || age > 16 * 20000)
+      fail($sformatf("originTimestamp %0d.%09d is not the time of day when sent", sec, ns));
+  endtask
+
+  // ------------------------------------------------------------------
+  // tests
+
+  task automatic test_codec_master();
+    tx_frame_t t;
+    bit [93:0] t1;
+    bit [93:0] t4;
+    int seen_sig = 0;
+    pcap_open($sformatf("%s.pcap", test_name));
+    cfg_sync_interval = 600;
+    cfg_announce_interval = 1500;
+    cfg_signal_interval = 2500;
+    enable_role(1);
+
+    // the tlv of the current epoch comes first
+    wait_tx(T_SIG, t, 100, 0, tx_found);
+    check_common(t, M_SIG, 70);
+    check_eq("target clock", vpm_msg_get(ID_PEER, VPM_TARGET_CLOCK_ID), -1);
+    check_eq("target port", vpm_msg_get(ID_PEER, VPM_TARGET_PORT), 16'hFFFF);
+    check_eq("has tlv", vpm_msg_get(ID_PEER, VPM_HAS_CAL), 1);
+    check_eq("tlv org", vpm_msg_get(ID_PEER, VPM_TLV_ORG), cfg_tlv_org);
+    check_eq("tlv subtype", vpm_msg_get(ID_PEER, VPM_TLV_SUBTYPE), cfg_tlv_subtype);
+    check_eq("tlv epoch", vpm_msg_get(ID_PEER, VPM_TLV_EPOCH), 8'(tod_step_epoch + link_epoch));
+    check_eq("tlv slide", vpm_msg_get(ID_PEER, VPM_TLV_SLIDE), link_bitslide);
+    check_eq("tlv dtx", vpm_msg_get(ID_PEER, VPM_TLV_TX_DELAY), cfg_dtx);
+    check_eq("tlv drx", vpm_msg_get(ID_PEER, VPM_TLV_RX_DELAY), cfg_drx);
+    check_eq("tlv trim", vpm_msg_get(ID_PEER, VPM_TLV_TRIM), $signed(cfg_trim));
+    check_eq("tlv flags octet", octet(t.data, 14+44+11), 0);
+    check_eq("tlv reserved octet", octet(t.data, 14+44+13), 0);
+
+    // sync, then its follow_up with t1 and the epoch of t1
+    wait_tx(T_SYNC, t, 2000, 0, tx_found);
+    check_common(t, M_SYNC, 44);
+    check_origin(t);
+    begin
+      int sync_seq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+      t1 = stamp_of_tag[T_SYNC];
+      wait_tx(T_FUP, t, 200, 0, tx_found);
+      check_common(t, M_FUP, 44);
+      check_eq("fup seq", vpm_msg_get(ID_PEER, VPM_SEQ), sync_seq);
+      check_eq("fup t1 sec", vpm_msg_get(ID_PEER, VPM_TS_SEC), t1[93:46]);
+      check_eq("fup t1 ns", vpm_msg_get(ID_PEER, VPM_TS_NS), t1[45:16]);
+      check_eq("fup correction", vpm_msg_get(ID_PEER, VPM_CORRECTION), t1[15:0]);
+      check_eq("fup type specific", vpm_msg_get(ID_PEER, VPM_TYPE_SPECIFIC),
+               {8'(tod_step_epoch + link_epoch), 24'd0});
+    end
+
+    // announce
+    wait_tx(T_ANN, t, 3000, 0, tx_found);
+    check_common(t, M_ANN, 64);
+    check_origin(t);
+    check_eq("utc offset", octet(t.data, 14+44) * 256 + octet(t.data, 14+45), cfg_quality2[31:24]);
+    check_eq("reserved", octet(t.data, 14+46), 0);
+    check_eq("priority1", octet(t.data, 14+47), cfg_quality[23:16]);
+    check_eq("class", octet(t.data, 14+48), cfg_quality[7:0]);
+    check_eq("accuracy", octet(t.data, 14+49), cfg_quality[15:8]);
+    check_eq("variance", octet(t.data, 14+50) * 256 + octet(t.data, 14+51), cfg_quality2[15:0]);
+    check_eq("priority2", octet(t.data, 14+52), cfg_quality[31:24]);
+    check_eq("gm identity", vpm_msg_get(ID_PEER, VPM_GM_ID), cfg_clock_id);
+    check_eq("steps removed", octet(t.data, 14+61) * 256 + octet(t.data, 14+62), 0);
+    check_eq("time source", octet(t.data, 14+63), cfg_quality2[23:16]);
+
+    // a delay_req is answered with t4, the requester and the epoch of t4
+    begin_msg(M_DREQ, 16'hBEEF);
+    vpm_msg_set(ID_GEN, VPM_CORRECTION, 64'd5000);
+    begin
+      byte f[];
+      int len;
+      encode(f, len);
+      drive_frame(f, len, 0, TS_EARLY, 2, 1);
+      t4 = last_rx_stamp;
+    end
+    wait_tx(T_DRESP, t, 2000, 0, tx_found);
+    check_common(t, M_DRESP, 54);
+    check_eq("dresp seq", vpm_msg_get(ID_PEER, VPM_SEQ), 16'hBEEF);
+    check_eq("dresp requester clock", vpm_msg_get(ID_PEER, VPM_TARGET_CLOCK_ID), peer_clock_id);
+    check_eq("dresp requester port", vpm_msg_get(ID_PEER, VPM_TARGET_PORT), peer_port);
+    check_eq("dresp type specific", vpm_msg_get(ID_PEER, VPM_TYPE_SPECIFIC),
+             {8'(tod_step_epoch + link_epoch), 7'd0, 1'b1, 16'd0});
+    check_eq("dresp t4 sec", vpm_msg_get(ID_PEER, VPM_TS_SEC), t4[93:46]);
+    check_eq("dresp t4 ns", vpm_msg_get(ID_PEER, VPM_TS_NS), t4[45:16]);
+    check_eq("dresp correction", vpm_msg_get(ID_PEER, VPM_CORRECTION), 5000 - longint'(t4[15:0]));
+
+    // the signaling interval keeps running
+    wait_tx(T_SIG, t, 3000, 0, tx_found);
+    check_common(t, M_SIG, 70);
+    cycles(200);
+    tshark_check($sformatf("%s.pcap", test_name), pcap_frames);
+  endtask
+
+  task automatic test_codec_slave();
+    tx_frame_t t;
+    pcap_open($sformatf("%s.pcap", test_name));
+    enable_role(0);
+    find_master(8'(tod_step_epoch + 1));
+    send_sync(40);
+    wait_tx(T_DREQ, t, 500, 0, tx_found);
+    check_common(t, M_DREQ, 44);
+    check_eq("seq", vpm_msg_get(ID_PEER, VPM_SEQ), 0);
+    check_origin(t);
+    cycles(50);
+    tshark_check($sformatf("%s.pcap", test_name), pcap_frames);
+  endtask
+
+  // every drop reason exactly once, one frame each
+  task automatic test_drops();
+    byte f[];
+    int len;
+    int expect_bits[15];
+    enable_role(0);
+    find_master(8'(tod_step_epoch + 1));
+    send_sync(10);
+    cycles(80);
+
+    // status reasons
+    for (int st = 1; st <= 5; st++) begin
+      build(M_SYNC, 11, f, len);
+      drive_frame(f, len, st);
+    end
+
+    // not ptp: another ethertype
+    vpm_msg_begin(ID_GEN, M_SYNC);
+    vpm_msg_set(ID_GEN, VPM_ETHERTYPE, 16'h0800);
+    send_built();
+
+    // version
+    begin_msg(M_SYNC, 12);
+    vpm_msg_set(ID_GEN, VPM_VERSION, 8'h11);
+    send_built();
+
+    // malformed: tlv chain past messageLength
+    begin_msg(M_SIG, 13);
+    encode(f, len);
+    f[14+44+3] = 8'd24;
+    drive_frame(f, len);
+
+    // unexpected type for a slave
+    send(M_DREQ, 14);
+
+    // wrong source
+    begin_msg(M_SYNC, 15);
+    vpm_msg_set(ID_GEN, VPM_PORT, 9);
+    send_built();
+
+    // duplicate sync
+    send_sync(10);
+
+    // out of sequence follow_up
+    send_fup(999, tod_now(), 0);
+
+    // stale epoch of the sync stamp
+    send_sync(20, 2, 0, 8'(tod_step_epoch - 1));
+
+    // no timestamp
+    send(M_SYNC, 21, TS_NONE);
+
+    cycles(100);
+
+    // queue full in the master role
+    if (MASTER_EN != 0) begin
+      tx_ready = 0;
+      ready_low_pct = 100;
+      enable_role(1);
+      link_up = 0;
+      send(M_DREQ, 1);
+      send(M_DREQ, 2);
+      send(M_DREQ, 3);
+      cycles(20);
+      link_up = 1;
+      ready_low_pct = 0;
+      cycles(600);
+    end
+    for (int i = 0; i < 15; i++) begin
+      int want = (i == D_QUEUE && MASTER_EN == 0) ? 0 : 1;
+      if (drop_count[i] != want) fail($sformatf("drop reason %0d counted %0d times", i, drop_count[i]));
+    end
+  endtask
+
+  // back-to-back frames at the minimum gap, mixed with other traffic
+  task automatic test_b2b();
+    byte f[];
+    int len;
+    tx_frame_t dreq;
+    rx_idle_pct = 10;
+    enable_role(0);
+    find_master(8'(tod_step_epoch + link_epoch));
+    for (int n = 0; n < 40; n++) begin
+      int seq = 16'hFFF0 + n;
+      // other frames around the exchange, with no gap at all
+      vpm_msg_begin(ID_GEN, M_SYNC);
+      vpm_msg_set(ID_GEN, VPM_ETHERTYPE, 16'h0806);
+      encode(f, len);
+      drive_frame(f, 60, 0, TS_AT_SOF, 0);
+      begin
+        byte runt[] = new[9];
+        foreach (runt[i]) runt[i] = byte'($urandom);
+        drive_frame(runt, 9, 3, TS_AT_SOF, 0);
+      end
+      send_sync(seq, 0);
+      send(M_ANN, 300 + n, TS_AT_SOF, 0);
+      wait_tx(T_DREQ, dreq, 400, 0, tx_found);
+      void'(decode(ID_PEER, dreq.data));
+      send_fup(seq, tod_plus(-(3000 << 16)), 8'(tod_step_epoch + link_epoch), 0);
+      send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), 8'(tod_step_epoch + link_epoch),
+                 0, 0);
+      begin
+        byte odd[] = new[61];
+        vpm_msg_begin(ID_GEN, M_SYNC);
+        vpm_msg_set(ID_GEN, VPM_DST, 48'h01_00_5E_00_01_81);
+        encode(f, len);
+        foreach (odd[i]) odd[i] = (i < len) ? f[i] : 8'h5A;
+        drive_frame(odd, 61, 0, TS_AT_SOF, 0);
+      end
+    end
+    cycles(200);
+    if (records_seen != 40) fail($sformatf("%0d records released, 40 expected", records_seen));
+  endtask
+
+  task automatic test_master_queue();
+    tx_frame_t t;
+    bit [7:0] old_epoch;
+    cfg_signal_interval = 0;
+    enable_role(1);
+    wait_tx(T_SIG, t, 100, 0, tx_found);
+
+    // hold the mac so that no delay_resp can start, fill the queue
+    ready_low_pct = 100;
+    cycles(2);
+    send(M_DREQ, 100);
+    send(M_DREQ, 101);
+    send(M_DREQ, 102);
+    cycles(10);
+    check_eq("queue full drops", drop_count[D_QUEUE], 1);
+    ready_low_pct = 0;
+    wait_tx(T_DRESP, t, 200, 0, tx_found);
+    void'(decode(ID_PEER, t.data));
+    check_eq("first dresp seq", vpm_msg_get(ID_PEER, VPM_SEQ), 100);
+    wait_tx(T_DRESP, t, 200, 0, tx_found);
+    void'(decode(ID_PEER, t.data));
+    check_eq("second dresp seq", vpm_msg_get(ID_PEER, VPM_SEQ), 101);
+
+    // a step changes the master epoch: the tlv goes out before the next delay_resp, and
+    // the delay_resp already chosen before the step goes first
+    old_epoch = tod_step_epoch + link_epoch;
+    ready_low_pct = 100;
+    cycles(2);
+    send(M_DREQ, 103);
+    send(M_DREQ, 104);
+    cycles(3);
+    tod_step_epoch = tod_step_epoch + 1;
+    cycles(5);
+    ready_low_pct = 0;
+    begin
+      tx_frame_t first;
+      int order[$];
+      while (order.size() < 3) begin
+        wait_tx_any(first);
+        void'(decode(ID_PEER, first.data));
+        if (first.tag == T_SIG) begin
+          check_eq("new tlv epoch", vpm_msg_get(ID_PEER, VPM_TLV_EPOCH), 8'(old_epoch + 1));
+          order.push_back(0);
+        end else if (first.tag == T_DRESP) begin
+          check_eq("dresp keeps the epoch of its t4", vpm_msg_get(ID_PEER, VPM_TYPE_SPECIFIC) >> 24,
+                   old_epoch);
+          order.push_back(int'(vpm_msg_get(ID_PEER, VPM_SEQ)));
+        end
+      end
+      if (order[0] != 103 || order[1] != 0 || order[2] != 104)
+        fail($sformatf("order after the step: %p", order));
+    end
+
+    // link down: delay_resp and tlv wait, the known slave is forgotten
+    send(M_DREQ, 104);
+    link_up = 0;
+    cycles(300);
+    while (tx_done.size() > 0) begin
+      t = tx_done.pop_front();
+      if (t.tag == T_DRESP || t.tag == T_SIG) fail("delay_resp or tlv sent with the link down");
+    end
+    link_epoch = link_epoch + 1;
+    link_up = 1;
+    wait_tx(T_SIG, t, 100, 0, tx_found);
+    wait_tx(T_DRESP, t, 100, 0, tx_found);
+    void'(decode(ID_PEER, t.data));
+    check_eq("held dresp epoch", vpm_msg_get(ID_PEER, VPM_TYPE_SPECIFIC) >> 24,
+             8'(tod_step_epoch + link_epoch - 1));
+
+    // another slave after the link came back is accepted
+    peer_clock_id = 64'h1111_22FF_FE33_4444;
+    config_codecs();
+    send(M_DREQ, 7);
+    wait_tx(T_DRESP, t, 200, 0, tx_found);
+    // and the first one is now a wrong source
+    peer_clock_id = 64'h00AA_BBFF_FECC_0042;
+    config_codecs();
+    send(M_DREQ, 8);
+    cycles(50);
+    check_eq("source drops", drop_count[D_SOURCE], 1);
+  endtask
+
+  task automatic wait_tx_any(output tx_frame_t t);
+    int waited = 0;
+    while (tx_done.size() == 0) begin
+      @(negedge clk);
+      if (++waited > 2000) begin
+        fail("no frame sent");
+        return;
+      end
+    end
+    t = tx_done.pop_front();
+  endtask
+
+  task automatic test_slave_exchange();
+    int epoch;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + 5);
+    find_master(epoch);
+
+    // plain exchanges across the sequenceId wrap
+    for (int seq = 16'hFFFD; seq < 16'hFFFD + 6; seq++) exchange(seq & 16'hFFFF, epoch);
+    cycles(100);
+    check_eq("released", evt_count[1], 6);
+
+    // follow_up after the next sync completes its own exchange
+    begin
+      tx_frame_t dreq;
+      bit [93:0] t1a = tod_plus(-(900 << 16));
+      int dseq;
+      send_sync(20);
+      wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+      void'(decode(ID_PEER, dreq.data));
+      dseq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+      send_sync(21);
+      send_fup(20, t1a, epoch);
+      send_dresp(dseq, tod_now(), epoch);
+      send_fup(21, tod_plus(-(800 << 16)), epoch);
+      cycles(100);
+      check_eq("released with a late follow_up", evt_count[1], 7);
+    end
+    cycles(50);
+    if (rec_expected.size() != 0) fail("model released more records than the dut");
+  endtask
+
+  task automatic test_slave_dup();
+    int epoch;
+    tx_frame_t dreq;
+    int dseq;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+
+    // follow_up duplicated while its slot waits for the delay_resp
+    send_sync(50);
+    send_sync(50);
+    send_sync(49);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    dseq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+    send_fup(50, tod_now(), epoch);
+    send_fup(50, tod_now(), epoch);
+    send_fup(48, tod_now(), epoch);
+    send_dresp(dseq + 1, tod_now(), epoch);
+    send_dresp(dseq, tod_now(), epoch);
+
+    // delay_resp duplicated while its slot waits for the follow_up
+    send_sync(51);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    dseq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+    send_dresp(dseq, tod_now(), epoch);
+    send_dresp(dseq, tod_now(), epoch);
+    send_fup(51, tod_now(), epoch);
+    send_sync(50);
+    cycles(200);
+    check_eq("duplicates", drop_count[D_DUPLICATE], 3);
+    check_eq("out of sequence", drop_count[D_SEQUENCE], 4);
+    check_eq("released", evt_count[1], 2);
+  endtask
+
+  task automatic test_slave_timeouts();
+    int epoch;
+    longint start;
+    tx_frame_t dreq;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    cfg_fup_timeout = 500;
+    cfg_dresp_timeout = 700;
+    cfg_announce_timeout = 3000;
+    find_master(epoch);
+
+    // follow_up never comes: the slot goes at exactly the programmed age
+    send_sync(1);
+    start = cyc;
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch);
+    wait_evt(3, 1000);
+    // commit at eof + 1, event visible one cycle after the timeout holds
+    check_eq("fup timeout cycle", evt_cycle - sync_commit_cycle, 500 + 1);
+
+    // delay_resp never comes
+    send_sync(2);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    send_fup(2, tod_now(), epoch);
+    wait_evt(4, 1000);
+    check_eq("dresp timeout cycle", evt_cycle - dreq_pick_cycle, 700 + 1);
+
+    // the announce timeout loses the master and clears the tlv
+    wait_evt(5, 4000);
+    cycles(2);
+    if (master_valid) fail("master_valid still high after the announce timeout");
+    if (tlv_valid) fail("tlv still valid after master loss");
+    send_sync(3);
+    cycles(60);
+    check_eq("sync without a master", drop_count[D_SOURCE], 1);
+    send(M_ANN, 101);
+    cycles(5);
+    if (!master_valid) fail("master_valid did not rise on a fresh announce");
+    check_eq("timeout events", evt_count[3] + evt_count[4] + evt_count[5], 3);
+  endtask
+
+  longint sync_commit_cycle;
+  longint dreq_pick_cycle;
+  always @(posedge clk) begin
+    if (rx_valid && rx_eof && rx_cur.len > 0 && rx_cur.data[14][3:0] == M_SYNC)
+      sync_commit_cycle = cyc + 1;
+  end
+  // a delay_req is chosen in the cycle before its first word is offered
+  logic tx_valid_q = 0;
+  always @(posedge clk) begin
+    tx_valid_q <= tx_valid;
+    if (tx_valid && !tx_valid_q && tx_tag == T_DREQ) dreq_pick_cycle = cyc - 1;
+  end
+
+  longint evt_cycle;
+
+  task automatic wait_evt(int bit_index, int limit);
+    for (int i = 0; i < limit; i++) begin
+      @(posedge clk);
+      if (ptp_evt[bit_index]) begin
+        evt_cycle = cyc;
+        @(negedge clk);
+        return;
+      end
+    end
+    fail($sformatf("event %0d did not come within %0d cycles", bit_index, limit));
+  endtask
+
+  task automatic test_slave_restart();
+    int epoch;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+    exchange(5000, epoch);
+    exchange(5001, epoch);
+    cycles(50);
+    // the master restarts at zero: two drops, then the third is taken
+    send_sync(0);
+    send_sync(1);
+    cycles(60);
+    check_eq("restart drops", drop_count[D_SEQUENCE], 2);
+    if (!tlv_valid) fail("tlv cleared before the restart");
+    send_sync(2);
+    cycles(60);
+    check_eq("restart events", evt_count[6], 1);
+    if (tlv_valid) fail("tlv kept after a restart");
+    // the restarting sync is taken and completes its own exchange
+    begin
+      tx_frame_t dreq;
+      wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+      void'(decode(ID_PEER, dreq.data));
+      send_tlv(201, epoch);
+      send_fup(2, tod_plus(-(700 << 16)), epoch);
+      send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch);
+    end
+    cycles(100);
+    check_eq("released after the restart", evt_count[1], 3);
+  endtask
+
+  task automatic test_slave_coarse();
+    int epoch;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+    exchange(1, epoch, 0, 1);
+    cycles(100);
+    check_eq("coarse t4 released", evt_count[1], 0);
+    check_eq("coarse t4 event", evt_count[7], 1);
+    // coarse t2
+    begin
+      tx_frame_t dreq;
+      send_sync(2, 2, 1);
+      wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+      void'(decode(ID_PEER, dreq.data));
+      send_fup(2, tod_now(), epoch);
+      send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch);
+    end
+    cycles(100);
+    check_eq("coarse events", evt_count[7], 2);
+    exchange(3, epoch);
+    cycles(100);
+    check_eq("fine exchange released", evt_count[1], 1);
+  endtask
+
+  task automatic test_slave_epoch();
+    int epoch;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+    // follow_up and delay_resp epochs differ
+    exchange(1, epoch, 0, 0, epoch + 1);
+    cycles(100);
+    // both differ from the stored tlv
+    exchange(2, epoch + 1);
+    cycles(100);
+    check_eq("mixed epochs released", evt_count[1], 0);
+    // local step between sync and release
+    begin
+      tx_frame_t dreq;
+      send_sync(3);
+      wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+      void'(decode(ID_PEER, dreq.data));
+      send_fup(3, tod_now(), epoch);
+      tod_step_epoch = tod_step_epoch + 1;
+      send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch);
+    end
+    cycles(100);
+    check_eq("local step released", evt_count[1], 0);
+    check_eq("discards", evt_count[2], 3);
+    send_tlv(210, 8'(tod_step_epoch + link_epoch));
+    exchange(4, 8'(tod_step_epoch + link_epoch));
+    cycles(100);
+    check_eq("matching epochs released", evt_count[1], 1);
+  endtask
+
+  // receive commit, transmit stamp and a timeout meet in one cycle
+  task automatic test_writers();
+    int epoch;
+    tx_frame_t dreq;
+    longint sync1_commit;
+    longint x;
+    byte ann[];
+    int ann_len;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    cfg_fup_timeout = 400;
+    find_master(epoch);
+    stamp_hold = 1;
+    send_sync(10);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    send_fup(10, tod_plus(-(500 << 16)), epoch);
+    send_sync(11);
+    sync1_commit = sync_commit_cycle;
+    x = sync1_commit + 400;
+
+    // an announce whose commit lands in cycle x, the stamp arriving in cycle x - 1
+    build(M_ANN, 150, ann, ann_len);
+    begin
+      int words = (ann_len + 1) / 2;
+      while (cyc < x - 1 - 3 - words) @(negedge clk);
+    end
+    fork
+      drive_frame(ann, ann_len, 0, TS_EARLY, 3);
+      begin
+        while (cyc < x - 2) @(negedge clk);
+        @(posedge clk);
+        #1;
+        stamp_hold = 0;
+      end
+    join
+    // timeout must have come two cycles after the stamp's cycle
+    cycles(20);
+    check_eq("fup timeout of the second slot", evt_count[3], 1);
+    check_eq("fup timeout cycle", writers_timeout_cycle, x + 2 + 1);
+    check_eq("announce commit cycle", writers_accept_cycle, x + 1);
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch);
+    cycles(100);
+    check_eq("exchange with the held stamp released", evt_count[1], 1);
+  endtask
+
+  longint writers_timeout_cycle;
+  longint writers_accept_cycle;
+  always @(posedge clk) begin
+    if (ptp_evt[3]) writers_timeout_cycle = cyc;
+    if (ptp_evt[0]) writers_accept_cycle = cyc;
+  end
+
+  // reset in mid traffic, then a frame in the first cycle after it
+  task automatic test_reset();
+    int epoch;
+    byte f[];
+    int len;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+    exchange(1, epoch);
+    cycles(30);
+    // reset while a frame is half received
+    build(M_ANN, 7, f, len);
+    fork
+      drive_frame(f, len);
+      begin
+        cycles(12);
+        model_on = 0;
+        rst_n = 0;
+        cycles(2);
+        rst_n = 1;
+      end
+    join
+    results_due.delete();
+    commit_due.delete();
+    commit_cycle.delete();
+    rec_expected.delete();
+    cycles(1);
+    if (master_valid || tlv_valid || rec_valid || tx_valid) fail("state survived the reset");
+    vpm_asm_init(ID_DUT, cfg_clock_id, cfg_port_num);
+    model_on = 1;
+    // a frame starting in the first cycle after reset
+    send(M_ANN, 8, TS_AT_SOF, 0);
+    cycles(10);
+    if (!master_valid) fail("announce after reset not taken");
+    send_tlv(300, epoch);
+    exchange(2, epoch);
+    cycles(100);
+  endtask
+
+  // random mix against the model
+  task automatic test_random();
+    int epoch;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    rx_idle_pct = 5;
+    ready_low_pct = 20;
+    find_master(epoch);
+    for (int n = 0; n < 300; n++) begin
+      int seq = 16'hFF00 + n;
+      int r = $urandom % 100;
+      tx_frame_t dreq;
+      int dseq;
+      send_sync(seq, $urandom % 3, ($urandom % 50) == 0);
+      // no delay_req while an earlier one is still outstanding
+      wait_tx(T_DREQ, dreq, 300, 1, tx_found);
+      if (!tx_found) continue;
+      void'(decode(ID_PEER, dreq.data));
+      dseq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+      if (r < 5) send_sync(seq, $urandom % 3);
+      if (r >= 5 && r < 10) send_fup(seq - 3, tod_now(), epoch, $urandom % 3);
+      if (r >= 10 && r < 15) begin
+        byte f[];
+        int len;
+        build(M_FUP, seq, f, len);
+        drive_frame(f, len, 1 + $urandom % 5);
+      end
+      if (r >= 15 && r < 20) send(M_ANN, n, TS_EARLY, $urandom % 3);
+      if (r >= 20 && r < 23) send_tlv(n, epoch, $urandom % 3);
+      if (r < 90) send_fup(seq, tod_plus(-(longint'($urandom % 5000) << 16)), epoch, $urandom % 3);
+      if (r >= 40 && r < 45) send_sync(seq + 1, $urandom % 3);
+      if (r < 95) send_dresp(dseq, tod_now(), epoch, ($urandom % 40) == 0, $urandom % 3);
+      if (r >= 60 && r < 64) send_dresp(dseq, tod_now(), epoch, 0, $urandom % 3);
+      cycles($urandom % 20);
+    end
+    cycles(300);
+    if (rec_expected.size() != 0) fail("model released records the dut did not");
+    $display("random: %0d records released, %0d frames accepted", evt_count[1], evt_count[0]);
+  endtask
+
+  // ------------------------------------------------------------------
+
+  initial begin
+    int watchdog;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "codec_master";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
+    void'($urandom(seed));
+    vpm_asm_init(ID_DUT, cfg_clock_id, cfg_port_num);
+    config_codecs();
+    fork
+      begin
+        repeat (watchdog) @(posedge clk);
+        $fatal(1, "watchdog: %s ran past %0d cycles", test_name, watchdog);
+      end
+    join_none
+    cycles(3);
+    rst_n = 1;
+    cycles(3);
+    case (test_name)
+      "codec_master": if (MASTER_EN != 0) test_codec_master();
+      "codec_slave": test_codec_slave();
+      "drops": test_drops();
+      "b2b": test_b2b();
+      "master_queue": if (MASTER_EN != 0) test_master_queue();
+      "slave_exchange": test_slave_exchange();
+      "slave_dup": test_slave_dup();
+      "slave_timeouts": test_slave_timeouts();
+      "slave_restart": test_slave_restart();
+      "slave_coarse": test_slave_coarse();
+      "slave_epoch": test_slave_epoch();
+      "writers": test_writers();
+      "reset": test_reset();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    cycles(20);
+    if (results_due.size() != 0) fail("frames without a result");
+    if (rec_expected.size() != 0) fail("records the model released are missing");
+    if (!dut_is_master() && model_on && evt_count[1] != model_released)
+      fail($sformatf("released %0d, model %0d", evt_count[1], model_released));
+    if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    $display("PASS %s (seed %0d, %0d frames sent, %0d records)", test_name, seed, tx_frames,
+             records_seen);
+    $finish;
+  end
+
+endmodule
