@@ -92,7 +92,9 @@ module vp_osc #(
   reg                            track_r;
 
   // holdover average, output stage
+  reg                            seed_pending_r;
   reg                            avg_track_r;
+  reg                            avg_seed_r;
   reg         [    VP_TAU_W-1:0] avg_tau_r;
   reg         [       AVG_W-1:0] avg_r;
   reg         [    VP_DAC_W-1:0] hold_avg_r;
@@ -219,13 +221,27 @@ module vp_osc #(
       .mosi_o      (dac_hlp_mosi_o)
   );
 
+  // A single low cycle of track_r between two loads counts as a rise and
+  // arms the seed for the next tracked load.
+  always @(posedge clk_ref_i or negedge rst_por_n_i) begin
+    if (!rst_por_n_i) begin
+      seed_pending_r <= 1'b1;
+    end else if (!track_r) begin
+      seed_pending_r <= 1'b1;
+    end else if (loc_take) begin
+      seed_pending_r <= 1'b0;
+    end
+  end
+
   // holdover average
   always @(posedge clk_ref_i or negedge rst_por_n_i) begin
     if (!rst_por_n_i) begin
       avg_track_r <= 1'b0;
+      avg_seed_r  <= 1'b0;
       avg_tau_r   <= {VP_TAU_W{1'b0}};
     end else if (loc_idle) begin
       avg_track_r <= track_r;
+      avg_seed_r  <= track_r && seed_pending_r;
       avg_tau_r   <= hold_tau_r;
     end
   end
@@ -242,7 +258,9 @@ module vp_osc #(
       hold_avg_r <= VP_RST_LOC_NOMINAL;
     end else begin
       avg_load_r <= loc_start && avg_track_r;
-      if (avg_load_r) begin
+      if (avg_load_r && avg_seed_r) begin
+        avg_r <= {loc_last_o, {AVG_FRAC_W{1'b0}}};
+      end else if (avg_load_r) begin
         avg_r <= avg_r + avg_step[AVG_W-1:0];
       end
       hold_avg_r <= avg_round;

@@ -53,8 +53,11 @@ Holdover average
 
 While ``srv_track`` is high, every load of the local DAC updates
 ``avg = avg + ((c << 16) - avg) >>> HOLD_TAU`` with ``avg`` a 32-bit value
-with 16 fraction bits. ``hold_avg`` is ``(avg + 2^15) >> 16``. A power-on
-reset sets ``avg`` to the local nominal code.
+with 16 fraction bits. The first such load after ``srv_track`` rises sets
+``avg = c << 16`` instead, so a holdover soon after lock starts from the
+tracked code and not from an average still pulled towards an older one.
+``hold_avg`` is ``(avg + 2^15) >> 16``. A power-on reset sets ``avg`` to the
+local nominal code.
 
 Resets
 ~~~~~~

@@ -92,15 +92,19 @@ module vp_osc_spi_checker (
 endmodule
 
 module vp_osc_checker (
-    input wire clk_ref_i,
-    input wire rst_por_n_i,
-    input wire rst_ref_n_i,
-    input wire loc_wait_r,
-    input wire hlp_wait_r,
-    input wire spi_busy_o,
-    input wire dac_loc_cs_n_o,
-    input wire dac_hlp_cs_n_o,
-    input wire osc_evt_spi_o
+    input wire        clk_ref_i,
+    input wire        rst_por_n_i,
+    input wire        rst_ref_n_i,
+    input wire        loc_wait_r,
+    input wire        hlp_wait_r,
+    input wire        spi_busy_o,
+    input wire        dac_loc_cs_n_o,
+    input wire        dac_hlp_cs_n_o,
+    input wire        osc_evt_spi_o,
+    input wire        avg_load_r,
+    input wire        avg_seed_r,
+    input wire [31:0] avg_r,
+    input wire [15:0] loc_last_o
 );
 
   a_wait_cleared_in_reset :
@@ -117,6 +121,13 @@ module vp_osc_checker (
   ) || $rose(
       dac_hlp_cs_n_o
   )) |-> osc_evt_spi_o);
+
+  // a seeded load replaces the average with the code just sent
+  a_seed_sets_average :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_por_n_i)
+    avg_load_r && avg_seed_r |=> avg_r == {$past(
+      loc_last_o
+  ), 16'h0000});
 
 endmodule
 
@@ -146,5 +157,9 @@ bind vp_osc vp_osc_checker u_vp_osc_checker (
     .spi_busy_o    (spi_busy_o),
     .dac_loc_cs_n_o(dac_loc_cs_n_o),
     .dac_hlp_cs_n_o(dac_hlp_cs_n_o),
-    .osc_evt_spi_o (osc_evt_spi_o)
+    .osc_evt_spi_o (osc_evt_spi_o),
+    .avg_load_r    (avg_load_r),
+    .avg_seed_r    (avg_seed_r),
+    .avg_r         (avg_r),
+    .loc_last_o    (loc_last_o)
 );

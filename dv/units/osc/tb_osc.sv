@@ -154,7 +154,10 @@ module tb_osc;
   logic          m_next_hi     [2];
   logic          m_next_lo     [2];
   logic          m_next_track;
+  logic          m_next_seed;
   logic   [ 4:0] m_next_tau;
+  logic          m_track_rose;
+  int            m_seed_count;
   logic   [15:0] m_last        [2];
   logic          m_hi          [2];
   logic          m_lo          [2];
@@ -188,6 +191,8 @@ module tb_osc;
     m_last[LOC] = LOC_NOMINAL;
     m_last[HLP] = HLP_NOMINAL;
     m_avg = longint'(LOC_NOMINAL) << 16;
+    m_track = 1'b0;
+    m_track_rose = 1'b0;
   endtask
 
   always @(posedge clk) begin
@@ -215,7 +220,10 @@ module tb_osc;
           m_hi[d] = m_next_hi[d];
           m_lo[d] = m_next_lo[d];
           expected[d].push_back(m_next[d]);
-          if (d == LOC && m_next_track) begin
+          if (d == LOC && m_next_seed) begin
+            m_avg = longint'(m_next[d].code) << 16;
+            m_seed_count++;
+          end else if (d == LOC && m_next_track) begin
             longint delta;
             delta = (longint'(m_next[d].code) << 16) - m_avg;
             m_avg = m_avg + (delta >>> m_next_tau);
@@ -229,8 +237,11 @@ module tb_osc;
           m_next_hi[d] = m_wait_code[d] > m_next[d].code;
           m_next_lo[d] = m_wait_code[d] < m_next[d].code;
           if (d == LOC) begin
+            // the first tracked load after a rise of srv_track seeds the average
             m_next_track = m_track;
+            m_next_seed  = m_track && m_track_rose;
             m_next_tau   = m_tau;
+            if (m_track) m_track_rose = 1'b0;
           end
         end
         // waiting register
@@ -241,6 +252,7 @@ module tb_osc;
         end else if (take[d]) m_wait[d] = 0;
       end
       // configuration copies
+      if (ref_up && srv_track && !m_track) m_track_rose = 1'b1;
       if (ref_up) begin
         m_min   = cfg_min;
         m_max   = cfg_max;
@@ -484,6 +496,93 @@ module tb_osc;
     end
   endtask
 
+  task automatic expect_hold_avg(logic [15:0] code, string what);
+    if (hold_avg !== code) $error("%s: hold_avg %h, expected %h", what, hold_avg, code);
+  endtask
+
+  task automatic load_local(logic [15:0] code);
+    request(LOC, code);
+    wait_idle();
+  endtask
+
+  task automatic test_holdover_seed();
+    logic [15:0] held;
+    set_slew = '{16'hFFFF, 16'hFFFF};
+    set_tau  = 5'd6;
+    tick(3);
+
+    // untracked loads leave the power-on average
+    load_local(16'h9000);
+    expect_hold_avg(LOC_NOMINAL, "untracked load");
+
+    // first rise seeds, later loads average
+    set_track = 1'b1;
+    tick(3);
+    load_local(16'hA000);
+    expect_hold_avg(16'hA000, "first load after the rise");
+    load_local(16'hA400);
+    load_local(16'hA400);
+    if (hold_avg <= 16'hA000 || hold_avg >= 16'hA400)
+      $error("tracked loads: hold_avg %h, expected between A000 and A400", hold_avg);
+
+    // a fall freezes the average
+    held = hold_avg;
+    set_track = 1'b0;
+    tick(3);
+    load_local(16'h6000);
+    load_local(16'h6800);
+    expect_hold_avg(held, "untracked loads");
+
+    // rising again seeds once more
+    set_track = 1'b1;
+    tick(3);
+    load_local(16'h7000);
+    expect_hold_avg(16'h7000, "first load after the second rise");
+    load_local(16'h7400);
+    if (hold_avg == 16'h7400 || hold_avg == 16'h7000)
+      $error("second tracked load: hold_avg %h did not average", hold_avg);
+
+    // a short drop between two loads also counts as a rise
+    set_track = 1'b0;
+    tick(2);
+    set_track = 1'b1;
+    tick(3);
+    load_local(16'h7800);
+    expect_hold_avg(16'h7800, "load after a short drop");
+
+    // a rise during an untracked frame seeds the next load
+    set_track = 1'b0;
+    tick(3);
+    request(LOC, 16'h9000);
+    tick(10);
+    set_track = 1'b1;
+    tick(3);
+    load_local(16'h9100);
+    expect_hold_avg(16'h9100, "load taken after a rise in mid-frame");
+    load_local(16'h9200);
+    if (hold_avg == 16'h9200) $error("load after the seed did not average");
+
+    // a drop and rise during a tracked frame seeds the next load
+    request(LOC, 16'h9800);
+    tick(10);
+    set_track = 1'b0;
+    tick(4);
+    set_track = 1'b1;
+    tick(3);
+    load_local(16'h9900);
+    expect_hold_avg(16'h9900, "load after a drop in mid-frame");
+
+    // srv_track falls with a ref reset and seeds again when it rises
+    load_local(16'hB000);
+    ref_reset(5000, 3);
+    @(posedge rst_ref_n);
+    tick(4);
+    load_local(16'hB200);
+    expect_hold_avg(16'hB200, "first load after a ref reset");
+
+    if (m_seed_count != 6) $error("%0d seeded loads in the model, expected 6", m_seed_count);
+  endtask
+
   task automatic ref_reset(int phase_ps, int cycles_low);
     // assert between edges, away from the edge itself
     #(phase_ps * 1ps);
@@ -603,6 +702,7 @@ module tb_osc;
       frames_sent[d] = 0;
     end
     m_evt_count   = 0;
+    m_seed_count  = 0;
     dut_evt_count = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -615,6 +715,7 @@ module tb_osc;
       "replace": test_replace();
       "modes": test_modes();
       "holdover": test_holdover();
+      "holdover_seed": test_holdover_seed();
       "ref_reset_mid_frame": test_ref_reset_mid_frame();
       "case4_mode_then_reset": test_case4_mode_then_reset();
       "por": test_por();
