@@ -28,13 +28,13 @@ module vp_top #(
     parameter [31:0] VP_RST_MEDIAN            = 32'd7,
     parameter [31:0] VP_RST_OUTLIER_BOUND     = 32'd655360,
     parameter [31:0] VP_RST_STEP_THRESHOLD    = 32'd786432,
-    parameter [31:0] VP_RST_HLP_KP            = 32'h000A_0400,
-    parameter [31:0] VP_RST_HLP_KI            = 32'h000E_0400,
-    parameter [31:0] VP_RST_FREQ_KP           = 32'h000A_0400,
-    parameter [31:0] VP_RST_FREQ_KI           = 32'h000E_0400,
-    parameter [31:0] VP_RST_PHASE_KP          = 32'h000A_0400,
-    parameter [31:0] VP_RST_PHASE_KI          = 32'h000E_0400,
-    parameter [31:0] VP_RST_LOCK              = 32'h0040_0040,
+    parameter [31:0] VP_RST_HLP_KP            = 32'h0011_9C40,
+    parameter [31:0] VP_RST_HLP_KI            = 32'h0016_9C40,
+    parameter [31:0] VP_RST_FREQ_KP           = 32'h0000_0000,
+    parameter [31:0] VP_RST_FREQ_KI           = 32'h000F_9C40,
+    parameter [31:0] VP_RST_PHASE_KP          = 32'h0011_9C40,
+    parameter [31:0] VP_RST_PHASE_KI          = 32'h0016_9C40,
+    parameter [31:0] VP_RST_LOCK              = 32'h0040_0100,
     parameter [31:0] VP_RST_SETTLE            = 32'd64,
     parameter [31:0] VP_RST_STEP_COUNT        = 32'd3,
     parameter [31:0] VP_RST_FREQ_TOL          = 32'd2,
@@ -50,7 +50,7 @@ module vp_top #(
     parameter [31:0] VP_RST_TRIM              = 32'd0,
     parameter [31:0] VP_RST_PPS_PERIOD        = 32'd0,
     parameter [31:0] VP_RST_PPS_WIDTH         = 32'd6250000,
-    parameter [31:0] VP_RST_DMTD_CFG          = 32'h0000_0404,
+    parameter [31:0] VP_RST_DMTD_CFG          = 32'h0000_0420,
     parameter [31:0] VP_RST_IRQ_ENABLE        = 32'd0
 ) (
     // clocks
@@ -107,7 +107,11 @@ module vp_top #(
     output wire irq_o
 );
 
+  // shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
   `include "vp_defs.vh"
+  `include "vp_ptp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LOG2 = VP_DMTD_LOG2;
   localparam integer AVG_W = VP_DMTD_LOG2 + VP_AVG_FRAC_W;
@@ -258,7 +262,10 @@ module vp_top #(
   wire [     VP_DELAY_W-1:0] rec_peer_dtx;
   wire [     VP_DELAY_W-1:0] rec_peer_drx;
   wire [     VP_SLIDE_W-1:0] rec_peer_slide;
+  // the sequenceId travels with the record for the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [               15:0] rec_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       master_valid;
   wire [               79:0] master_port_id;
   wire                       tlv_valid;

@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/draw.sh COUNT SEED >> dv/mutants/mutants.tsv
+# draws COUNT new rtl lines with shuf, half in control logic and half in
+# datapath, from the unit files, skipping lines already in the table, and
+# picks each line's fault from the fixed operator list below (first match)
+set -euo pipefail
+count=${1:?count}
+seed=${2:?seed}
+table=dv/mutants/mutants.tsv
+half=$((count / 2))
+
+# operator list: pattern, replacement, name
+operators=(
+  ' == | != |eq-ne'
+  ' != | == |ne-eq'
+  ' && | \|\| |and-or'
+  ' \|\| | \&\& |or-and'
+  ' >= | > |ge-gt'
+  ' > | >= |gt-ge'
+  ' < | <= |lt-le'
+  ' + | - |add-sub'
+  ' - | + |sub-add'
+  "1'b1|1'b0|one-zero"
+  "1'b0|1'b1|zero-one"
+  ' & | | |band-bor'
+  ' | | \& |bor-band'
+  '(!|(|not-drop'
+  ' ~| |inv-drop'
+)
+
+candidates() {
+  for file in rtl/vp_*.v; do
+    [ "$file" = rtl/vp_top.v ] && continue
+    awk -v f="$file" '
+      /^[[:space:]]*\/\// { next }
+      /^[[:space:]]*(module|input|output|parameter|localparam|wire|reg|`include)/ { next }
+      /[^<>=!]=[^=]|<=|if \(|\?/ { printf "%s\t%d\t%s\n", f, NR, $0 }
+    ' "$file"
+  done
+}
+
+is_control() {
+  case "$1" in
+    *'if ('*|*'case'*|*'state'*|*'_valid'*|*'_ready'*|*'_req'*|*'_ack'*|*"1'b1"*|*"1'b0"*|*' ? '*) return 0 ;;
+    *) return 1 ;;
+  esac
+}
+
+pick() {
+  local text=$1
+  local entry pattern replacement name
+  for entry in "${operators[@]}"; do
+    IFS='|' read -r pattern replacement name <<<"$entry"
+    if printf '%s\n' "$text" | grep -q -- "$pattern"; then
+      printf '%s\t%s\n' "$name" "$(printf '%s\n' "$text" | sed "s/$pattern/$replacement/")"
+      return 0
+    fi
+  done
+  return 1
+}
+
+next_id=$(($(grep -c -E '^M[0-9]+' "$table" 2>/dev/null || true) + 1))
+pool=$(mktemp)
+candidates | while IFS=$'\t' read -r file line text; do
+  grep -q -P "^M[0-9]+\t[^\t]*\t\Q$file\E\t$line\t" "$table" 2>/dev/null && continue
+  fault=$(pick "$text") || continue
+  class=data
+  is_control "$text" && class=control
+  printf '%s\t%s\t%s\t%s\t%s\n' "$class" "$file" "$line" "$fault" "$text"
+done >"$pool"
+
+drawn=$(mktemp)
+for class in control data; do
+  grep -P "^$class\t" "$pool" | shuf -n "$half" --random-source=<(yes "$seed") >>"$drawn"
+done
+awk -F '\t' -v first="$next_id" 'BEGIN { OFS = "\t" }
+  {
+    unit = $2
+    sub(/^rtl\/vp_/, "", unit)
+    sub(/[_.].*$/, "", unit)
+    printf "M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\t-\n", first + NR - 1, unit, $2, $3, $1, $4, $6, $5
+  }' "$drawn"
+rm -f "$pool" "$drawn"
