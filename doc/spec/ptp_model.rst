@@ -1,0 +1,195 @@
+Exchange protocol models
+------------------------
+
+The exchange rules of the protocol engine are checked with two Murphi models
+in ``dv/model/murphi``. ``vp_exchange.m`` follows the messages between one
+master and one slave over a link that can lose, duplicate, delay and reorder
+them. ``vp_assembler.m`` follows the slave's exchange assembler cycle by
+cycle, with its writers and tables. ``run.sh`` builds and runs both with rumur
+(``make model``) and fails when a model finds an error or does not finish
+within five minutes.
+
+Message model
+~~~~~~~~~~~~~
+
+The master sends Sync, Follow_Up with the master epoch of t1, Delay_Resp with
+the master epoch of t4 and the calibration TLV with the current epoch. It holds
+up to two Follow_Ups, so a Follow_Up can leave after the next Sync, and keeps
+a queued Delay_Resp's own epoch across an epoch change. After every epoch
+change it sends the TLV before any further Delay_Resp, and it sends neither
+while its receive link is down. The slave implements the assembler rules of
+the protocol engine section: two slots, one outstanding Delay_Req with its own
+sequenceId, Sync order against the last accepted Sync, the restart count, the
+release conditions and the discard of an overtaken slot.
+
+Each direction holds two messages in flight. The link can drop, duplicate or
+deliver out of order any message, and the master can step its time, lose and
+regain its receive link or restart. The slave can step its own time, see its
+own link flap and lose the master by Announce timeout. Every message kind is
+handled in every slave state, and a kind without a rule is an error.
+
+Ghost fields give the truth that the checks compare with. Each message
+carries the master incarnation that sent it, and the model tracks how many
+Syncs ago the last release was made. The chosen faults per run are limited
+(see Results), and each of them, like a timeout, ends a good run. A good run
+starts at a Sync sent over an empty link while the slave holds the TLV of the
+current master epoch, and every slot filled during it is owed a release.
+
+=======================================  ===================================================
+Check                                    Fails when
+=======================================  ===================================================
+one exchange per record                  t1, t2, t4 or the stored TLV of a released record
+                                         come from different master incarnations
+release order                            a record is released that is not newer in real
+                                         time than the previous release
+nothing lost on a good link              a slot owed a release is discarded
+=======================================  ===================================================
+
+Assembler model
+~~~~~~~~~~~~~~~
+
+One rule firing is one ref cycle. The environment chooses in each cycle a
+receive commit (Sync, Follow_Up or Delay_Resp by id, or Signaling), whether
+the transmit stamp of the Delay_Req in flight arrives, whether the
+transmitter is free for a Delay_Req, which timer reaches its timeout and
+whether ``rec_ready_i`` is high. The assembler then applies at most one event
+in the order of the protocol engine section, with the stamp holding register,
+the Follow_Up and Delay_Req timers, the Announce timeout and the record
+handshake.
+
+The environment keeps to the timing of the real link: no receive commits in
+back-to-back cycles, a transmit stamp arrives after its own Delay_Req and
+before the next one is chosen, and a Delay_Resp commit comes at least two
+cycles after the stamp of its Delay_Req. A ghost owner on each stamp tells
+whether its slot has been freed or filled again since the Delay_Req was sent.
+
+=======================================  ===================================================
+Check                                    Fails when
+=======================================  ===================================================
+t3 ownership                             a held stamp becomes t3 of a slot other than the
+                                         one that sent its Delay_Req
+no lost stamp                            a stamp is dropped while its own slot waits for it,
+                                         or a new stamp overwrites a held one
+whole record                             a release is made without t1, t3 and t4
+record handshake                         a release overwrites a record not yet taken
+release order                            a released seq is not newer than the last
+at most one outstanding slot             two slots want or wait for a Delay_Resp
+=======================================  ===================================================
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both models leave out the parser checks before the commit, the port
+identities (one master, one slave), coarse stamps (a discard like an epoch
+mismatch) and the correction fields. The message model has one Delay_Resp
+queue entry instead of two, because one slave never has two Delay_Reqs at the
+master except through a duplicate, and a full queue is then one more loss. It
+takes the periodic TLV only on an empty link. The assembler model leaves out
+the master restart count and epochs, which the message model covers.
+
+Both models assume that the link delay is far below the Sync interval and that
+the Follow_Up and Delay_Resp timeouts are at most one Sync interval. The master
+therefore never sends a Sync id while the slave still holds a slot for the
+same id, and a message still in flight when its id is reused is lost.
+
+Rules the models decided
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+#. The master epoch must change across a ref reset of the master. As
+   specified, it is the sum of the step and link epochs, both of which restart
+   after the reset, so the first epoch after the reset usually repeats the
+   last one before it. The model then releases a record whose t1 precedes the
+   restart and whose t4 follows it (counterexample 1). The models run with the
+   epoch kept over a ref reset and advanced at its release, which needs state
+   on the power-on reset in vp_ptp.
+#. Sync order is checked against the last accepted Sync, as specified, and
+   not against the last release, which would let the restart count fire and
+   clear a good slot after a run of failed exchanges. The last released id
+   must also be forgotten when a Sync is accepted that is not newer than it.
+   Otherwise, once the accepted ids have moved half the id space past the last
+   release, every complete exchange fails the order check until the ids come
+   round again (counterexample 2). The models run with this rule.
+#. An exchange is owed a release only when its Sync arrives after the
+   Delay_Resp of the previous one and it completes before a second newer Sync
+   arrives. A Sync that finds another slot outstanding gets no Delay_Req, so
+   its exchange is lost. Such a slot has no timeout of its own once its
+   Follow_Up is in, and it stays until two newer Syncs have been accepted.
+#. A held transmit stamp must be applied before the next Delay_Req is chosen.
+   With the Delay_Req choice ahead of the stamp, a stale stamp becomes t3 of
+   the next Delay_Req (counterexample 3). The order is safe only because a
+   stamp arrives within eight cycles of its SFD while the frame keeps the
+   transmitter busy for about 29 cycles. The assembler model runs with the
+   stamp ahead of the Delay_Req choice.
+
+Results
+~~~~~~~
+
+The runs were made with rumur 2025.02.02 on an eight-core machine, with
+``dv/model/murphi/run.sh``.
+
+==============  ==================================================  ===========  ======  ========
+Run             Size                                                States       Time    Result
+==============  ==================================================  ===========  ======  ========
+exchange        ids 0 to 7, Delay_Req ids 0 to 3, two chosen        19,696,326   139 s   no error
+                faults, two master epoch changes, one restart,
+                one slave epoch change, depth 38
+exchange_small  ids 0 to 5, Delay_Req ids 0 to 2, one chosen        13,399,956   84 s    no error
+                fault, one master epoch change, no restart, full
+                state space
+assembler       ids 0 to 3, Delay_Req ids 0 to 2, depth 26 cycles   1,182,344    112 s   no error
+==============  ==================================================  ===========  ======  ========
+
+The message model at full size does not finish within five minutes, so it
+runs to a depth of 38 rule firings, which covers about six exchanges. The
+smaller configuration is explored completely. Rumur's liveness pass proved
+about 11,000 of 40 million constraints a second on the smaller configuration,
+so the models carry no liveness property. Freedom from deadlock rests on the
+good-run check instead: a slave that could stop releasing would discard an
+exchange it owes.
+
+The counterexamples below were found by the same models with the rule in
+question set back to the specification as written: the message model with
+the master epoch restarted by a ref reset (about 47,000 states) and without
+forgetting the last release (about 59,000 states), and the assembler model
+with the Delay_Req choice ahead of the held stamp (about 2,500 states). The assembler model runs to a depth of 26 cycles, about
+three exchanges, because its full state space does not finish within five
+minutes either.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each counterexample is a test case that the protocol engine testbench must
+include.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 28 28
+
+   * - #
+     - Stimulus
+     - Expected
+     - Seen in the model
+   * - 1
+     - Master role. Run with the link up until a TLV with master epoch E has
+       been sent, with one Delay_Req answered. Apply a ref reset of the master
+       alone, bring the link up and send a Delay_Req before the first Sync.
+     - Every TLV, Follow_Up and Delay_Resp after the reset carries a master
+       epoch other than E, and a slave never releases a record that spans the
+       reset.
+     - With the epoch restarted, the Delay_Resp after the reset carries E and
+       the slave releases t1 from before the reset with t4 from after it.
+   * - 2
+     - Slave role. Release an exchange with Sync id 0x0064. Send Sync
+       0x4064 with its Follow_Up and withhold its Delay_Resp until the
+       Delay_Resp timeout. Then run a good exchange with Sync id 0x8064.
+     - The exchange of Sync 0x8064 is released.
+     - The exchange is discarded because 0x8064 is not newer than 0x0064,
+       and so is every exchange until the ids pass 0x0064 again.
+   * - 3
+     - Slave role. Send a Delay_Req and hold its transmit stamp. Expire the
+       Announce timeout, then deliver the stamp in the cycle of a Sync commit
+       that fills the same slot, and offer ``tx_ready_i`` so that the next
+       Delay_Req is chosen in the following cycle.
+     - The old stamp is dropped and the new exchange takes its own t3.
+     - With the Delay_Req choice ahead of the stamp, the old stamp becomes t3
+       of the new Delay_Req.

@@ -1,0 +1,384 @@
+-- slave exchange assembler, one rule firing per ref cycle
+
+const
+  SEQ_N: 4;          -- Sync sequenceId space
+  SEQ_HALF: 1;
+  DSEQ_N: 3;         -- Delay_Req sequenceId space
+  STAMP_FIRST: 1;    -- 1: a held transmit stamp goes before a Delay_Req choice
+  RESP_GAP: 2;       -- cycles from a transmit stamp to the earliest Delay_Resp commit
+
+type
+  seq_t: 0..SEQ_N-1;
+  dseq_t: 0..DSEQ_N-1;
+  slot_t: 0..1;
+  dreq_t: enum { DR_NONE, DR_WANTED, DR_SENT };
+
+  -- commit choices: 0 none, then Sync, Follow_Up, Delay_Resp by id, then TLV
+  commit_t: 0..2 * SEQ_N + DSEQ_N + 1;
+
+  slot_rec: record
+    seq: seq_t;
+    t1: boolean;
+    dreq: dreq_t;
+    dseq: dseq_t;
+    t3: boolean;
+    t4: boolean;
+    fup_expired: boolean;
+  end;
+
+  -- ghost owner of a Delay_Req stamp: the slot that sent it, stale once that
+  -- slot is freed or filled again
+  owner_t: record
+    slot: slot_t;
+    stale: boolean;
+  end;
+
+var
+  slot: array [slot_t] of slot_rec;
+  next_dseq: dseq_t;
+  dreq_expired: boolean;
+  announce_expired: boolean;
+  last_acc: seq_t;
+  last_rel: seq_t;
+  tlv: boolean;
+  rec_valid: boolean;
+
+  -- transmit stamp holding register
+  hold: owner_t;
+
+  -- environment
+  commit_gap: boolean;
+  in_flight: owner_t;
+  in_flight_dseq: dseq_t;
+  stamp_age: 0..RESP_GAP;
+  stamp_dseq: dseq_t;
+
+function newer(a: seq_t; b: seq_t): boolean;
+var d: 0..SEQ_N-1;
+begin
+  d := (a + SEQ_N - b) % SEQ_N;
+  return d >= 1 & d <= SEQ_HALF;
+end;
+
+function busy(k: slot_t): boolean;
+begin
+  return !isundefined(slot[k].seq);
+end;
+
+function outstanding(k: slot_t): boolean;
+begin
+  return busy(k) & (slot[k].dreq = DR_WANTED | (slot[k].dreq = DR_SENT & !slot[k].t4));
+end;
+
+-- a Delay_Resp cannot beat its own Delay_Req stamp by less than the round trip
+function resp_ok(d: dseq_t): boolean;
+begin
+  if !isundefined(in_flight_dseq) then
+    if in_flight_dseq = d then
+      return false;
+    end;
+  end;
+  if !isundefined(stamp_dseq) then
+    if stamp_dseq = d then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function complete(k: slot_t): boolean;
+begin
+  return busy(k) & slot[k].t1 & slot[k].t3 & slot[k].t4;
+end;
+
+procedure free_slot(k: slot_t);
+begin
+  undefine slot[k];
+  if !isundefined(in_flight.slot) then
+    if in_flight.slot = k then
+      in_flight.stale := true;
+    end;
+  end;
+  if !isundefined(hold.slot) then
+    if hold.slot = k then
+      hold.stale := true;
+    end;
+  end;
+end;
+
+procedure commit_sync(s: seq_t);
+var k: slot_t;
+begin
+  if !isundefined(last_acc) & (s = last_acc | !newer(s, last_acc)) then
+    return;
+  end;
+  if !busy(0) then
+    k := 0;
+  elsif !busy(1) then
+    k := 1;
+  elsif newer(slot[0].seq, slot[1].seq) then
+    k := 1;
+  else
+    k := 0;
+  end;
+  free_slot(k);
+  slot[k].seq := s;
+  slot[k].t1 := false;
+  slot[k].t3 := false;
+  slot[k].t4 := false;
+  slot[k].fup_expired := false;
+  if outstanding(1 - k) then
+    slot[k].dreq := DR_NONE;
+  else
+    slot[k].dreq := DR_WANTED;
+  end;
+  last_acc := s;
+end;
+
+procedure commit_fup(s: seq_t);
+begin
+  for k: slot_t do
+    if busy(k) then
+      if slot[k].seq = s & !slot[k].t1 then
+        slot[k].t1 := true;
+        slot[k].fup_expired := false;
+      end;
+    end;
+  end;
+end;
+
+procedure commit_dresp(d: dseq_t);
+begin
+  for k: slot_t do
+    if busy(k) then
+      if slot[k].dreq = DR_SENT & !slot[k].t4 & slot[k].dseq = d then
+        -- a Delay_Resp never overtakes the transmit stamp of its own Delay_Req
+        assert slot[k].t3 "Delay_Resp applied before its t3";
+        slot[k].t4 := true;
+        undefine slot[k].dseq;
+      end;
+    end;
+  end;
+end;
+
+procedure apply_stamp();
+var hit: boolean;
+begin
+  hit := false;
+  for k: slot_t do
+    if outstanding(k) & slot[k].dreq = DR_SENT & !slot[k].t3 & !slot[k].t4 then
+      assert hold.slot = k & !hold.stale "t3 taken from another Delay_Req";
+      slot[k].t3 := true;
+      hit := true;
+    end;
+  end;
+  if !hit then
+    -- only a stamp whose slot has gone may be dropped
+    assert hold.stale | !busy(hold.slot) | slot[hold.slot].dreq != DR_SENT
+      "transmit stamp dropped while its slot waits for it";
+  end;
+  undefine hold;
+end;
+
+procedure release(k: slot_t);
+begin
+  assert slot[k].t1 & slot[k].t3 & slot[k].t4 "partial record released";
+  assert !rec_valid "record overwritten";
+  assert isundefined(last_rel) | newer(slot[k].seq, last_rel) "release out of order";
+  rec_valid := true;
+  last_rel := slot[k].seq;
+  free_slot(k);
+  if busy(1 - k) then
+    if !newer(slot[1 - k].seq, last_rel) then
+      free_slot(1 - k);
+    end;
+  end;
+end;
+
+startstate
+begin
+  undefine slot;
+  next_dseq := 0;
+  dreq_expired := false;
+  announce_expired := false;
+  undefine last_acc;
+  undefine last_rel;
+  tlv := false;
+  rec_valid := false;
+  undefine hold;
+  commit_gap := false;
+  undefine in_flight;
+  undefine in_flight_dseq;
+  undefine stamp_age;
+  undefine stamp_dseq;
+end;
+
+-- timer choices: 0 none, 1 and 2 Follow_Up age of slot 0 and 1, 3 Delay_Req age,
+-- 4 Announce; expired flags stay set, so two timeouts can be pending together
+ruleset c: commit_t; stamp_in: boolean; tx_free: boolean; timer: 0..4;
+        ready: boolean do
+  rule "cycle"
+    -- frames are far apart, so no commits in back-to-back cycles
+    (c = 0 | !commit_gap)
+    -- a transmit stamp follows its own Delay_Req
+    & (!stamp_in | !isundefined(in_flight.slot))
+    -- the transmitter is busy with a Delay_Req frame until its stamp is back
+    & (!tx_free | isundefined(in_flight.slot))
+    & (c <= 2 * SEQ_N | c > 2 * SEQ_N + DSEQ_N | resp_ok(c - 2 * SEQ_N - 1))
+    & (timer != 1 | (busy(0) & !slot[0].t1 & !slot[0].fup_expired))
+    & (timer != 2 | (busy(1) & !slot[1].t1 & !slot[1].fup_expired))
+    & (timer != 3 | (!dreq_expired & (outstanding(0) | outstanding(1))))
+    & (timer != 4 | !announce_expired)
+  ==>
+  var wanted: boolean;
+  var k: slot_t;
+  var arrived: owner_t;
+  var done: boolean;
+  begin
+    -- timers that reach their timeout in this cycle
+    switch timer
+    case 1:
+      slot[0].fup_expired := true;
+    case 2:
+      slot[1].fup_expired := true;
+    case 3:
+      dreq_expired := true;
+    case 4:
+      announce_expired := true;
+    end;
+
+    if stamp_in then
+      arrived := in_flight;
+      stamp_dseq := in_flight_dseq;
+      stamp_age := 0;
+      undefine in_flight;
+      undefine in_flight_dseq;
+    else
+      undefine arrived;
+      if !isundefined(stamp_age) then
+        if stamp_age + 1 = RESP_GAP then
+          undefine stamp_age;
+          undefine stamp_dseq;
+        else
+          stamp_age := stamp_age + 1;
+        end;
+      end;
+    end;
+
+    wanted := false;
+    for j: slot_t do
+      if busy(j) then
+        if slot[j].dreq = DR_WANTED then
+          wanted := true;
+          k := j;
+        end;
+      end;
+    end;
+
+    -- one event per cycle, in priority order
+    done := false;
+    if c != 0 then
+      done := true;
+      if c <= SEQ_N then
+        commit_sync(c - 1);
+      elsif c <= 2 * SEQ_N then
+        commit_fup(c - SEQ_N - 1);
+      elsif c <= 2 * SEQ_N + DSEQ_N then
+        commit_dresp(c - 2 * SEQ_N - 1);
+      else
+        tlv := true;
+      end;
+    end;
+
+    if !done & STAMP_FIRST = 1 & !isundefined(hold.slot) then
+      apply_stamp();
+      done := true;
+    end;
+
+    if !done & wanted & tx_free then
+      slot[k].dreq := DR_SENT;
+      slot[k].dseq := next_dseq;
+      in_flight.slot := k;
+      in_flight.stale := false;
+      in_flight_dseq := next_dseq;
+      next_dseq := (next_dseq + 1) % DSEQ_N;
+      dreq_expired := false;
+      done := true;
+    end;
+
+    if !done & STAMP_FIRST = 0 & !isundefined(hold.slot) then
+      apply_stamp();
+      done := true;
+    end;
+
+    if !done & announce_expired then
+      announce_expired := false;
+      free_slot(0);
+      free_slot(1);
+      tlv := false;
+      undefine last_acc;
+      undefine last_rel;
+      done := true;
+    end;
+
+    if !done then
+      if dreq_expired & ((busy(0) & slot[0].dreq = DR_SENT & !slot[0].t4)
+                         | (busy(1) & slot[1].dreq = DR_SENT & !slot[1].t4)) then
+        for j: slot_t do
+          if busy(j) then
+            if slot[j].dreq = DR_SENT & !slot[j].t4 then
+              free_slot(j);
+            end;
+          end;
+        end;
+        dreq_expired := false;
+        done := true;
+      elsif busy(0) & !slot[0].t1 & slot[0].fup_expired then
+        free_slot(0);
+        done := true;
+      elsif busy(1) & !slot[1].t1 & slot[1].fup_expired then
+        free_slot(1);
+        done := true;
+      end;
+    end;
+
+    -- release of the older complete slot, held back by a waiting record
+    if !done & !(rec_valid & !ready) & (complete(0) | complete(1)) then
+      if complete(0) & complete(1) then
+        if newer(slot[0].seq, slot[1].seq) then
+          k := 1;
+        else
+          k := 0;
+        end;
+      elsif complete(0) then
+        k := 0;
+      else
+        k := 1;
+      end;
+      if rec_valid & ready then
+        rec_valid := false;
+      end;
+      if tlv & (isundefined(last_rel) | newer(slot[k].seq, last_rel)) then
+        release(k);
+      else
+        free_slot(k);
+      end;
+      done := true;
+    end;
+
+    if rec_valid & ready then
+      rec_valid := false;
+    end;
+
+    -- a full holding register takes the newer stamp
+    if !isundefined(arrived.slot) then
+      assert isundefined(hold.slot) "transmit stamp overwritten in the holding register";
+      hold := arrived;
+    end;
+
+    commit_gap := c != 0;
+  end;
+end;
+
+invariant "at most one slot outstanding"
+  !(outstanding(0) & outstanding(1));
