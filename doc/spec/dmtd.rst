@@ -301,7 +301,7 @@ Registers
 ---------
 
 ``DMTD_CFG`` in vp_csr drives the two configuration inputs. Its reset value is
-the top-level parameter ``VP_RST_DMTD_CFG`` (0x0000_0404).
+the top-level parameter ``VP_RST_DMTD_CFG`` (0x0000_0420).
 
 =======  ========  ==================================================
 Bits     Field     Meaning

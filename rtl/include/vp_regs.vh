@@ -97,6 +97,7 @@ localparam [11:0] VP_REG_STEP_SUB_LO = 12'h178;
 localparam [11:0] VP_REG_STEP_SUB_HI = 12'h17C;
 localparam [11:0] VP_REG_EXT_PPS_SEC = 12'h180;
 localparam [11:0] VP_REG_EXT_PPS_NS = 12'h184;
+localparam [11:0] VP_REG_EXT_PPS_SEC_HI = 12'h188;
 
 // ddmtd
 localparam [11:0] VP_REG_DMTD_CFG = 12'h1A0;
@@ -109,6 +110,7 @@ localparam [11:0] VP_REG_DMTD_EXT_PERIOD = 12'h1B4;
 // counters, 32 bits saturating, one word each
 localparam [11:0] VP_REG_COUNTER_BASE = 12'h200;
 localparam integer VP_CNT_NUM = 32;
+localparam integer VP_CNT_W = 32;
 
 // CTRL fields
 localparam integer VP_CTRL_ENABLE = 0;
@@ -176,3 +178,77 @@ localparam integer VP_IRQ_SLIP = 12;
 localparam integer VP_IRQ_COUNTER_SAT = 13;
 localparam integer VP_IRQ_RATIO_DONE = 14;
 localparam integer VP_IRQ_EXT_LOST = 15;
+
+// ID and BUILD
+localparam [31:0] VP_ID_VALUE = 32'h5650_0100;
+localparam integer VP_BUILD_MASTER_EN = 0;
+localparam integer VP_BUILD_EXTREF_EN = 1;
+localparam integer VP_BUILD_LOG2_LSB = 8;
+localparam integer VP_BUILD_LOG2_W = 4;
+
+// PORT fields
+localparam integer VP_PORT_NUM_LSB = 0;
+localparam integer VP_PORT_NUM_W = 16;
+localparam integer VP_PORT_DOMAIN_LSB = 16;
+localparam integer VP_PORT_DOMAIN_W = 8;
+
+// LOG_INTERVALS fields, signed log2 seconds
+localparam integer VP_LOG_W = 8;
+localparam integer VP_LOG_SYNC_LSB = 0;
+localparam integer VP_LOG_ANNOUNCE_LSB = 8;
+localparam integer VP_LOG_DELAY_LSB = 16;
+localparam integer VP_LOG_SIGNAL_LSB = 24;
+
+// QUALITY and QUALITY2 fields
+localparam integer VP_QUALITY_CLASS_LSB = 0;
+localparam integer VP_QUALITY_ACCURACY_LSB = 8;
+localparam integer VP_QUALITY_PRIORITY1_LSB = 16;
+localparam integer VP_QUALITY_PRIORITY2_LSB = 24;
+localparam integer VP_QUALITY2_VARIANCE_LSB = 0;
+localparam integer VP_QUALITY2_TIME_SOURCE_LSB = 16;
+localparam integer VP_QUALITY2_UTC_OFFSET_LSB = 24;
+
+// organizationId and organizationSubType
+localparam integer VP_TLV_ID_W = 24;
+
+// gain fields, widths in vp_defs.vh
+localparam integer VP_GAIN_MANT_LSB = 0;
+localparam integer VP_GAIN_SHIFT_LSB = 16;
+
+// two 16-bit halves: LOCK threshold and count, LOC_CLAMP and HLP_CLAMP
+// min and max, SLEW local and helper, DAC_LAST local and helper
+localparam integer VP_HALF_W = 16;
+localparam integer VP_HALF_LO_LSB = 0;
+localparam integer VP_HALF_HI_LSB = 16;
+
+// SETTLE, STEP_COUNT, FREQ_TOL and HLP_SETPOINT widths
+localparam integer VP_SETTLE_W = 16;
+localparam integer VP_STEP_COUNT_W = 8;
+localparam integer VP_FREQ_TOL_W = 16;
+localparam integer VP_HLP_SETPOINT_W = 16;
+
+// SLIP fields
+localparam integer VP_SLIP_BURST_LSB = 0;
+localparam integer VP_SLIP_BURST_W = 8;
+localparam integer VP_SLIP_WINDOW_LSB = 16;
+localparam integer VP_SLIP_WINDOW_W = 16;
+
+// SPI fields
+localparam integer VP_SPI_DIV_LSB = 0;
+localparam integer VP_SPI_MODE_LSB = 8;
+localparam integer VP_SPI_MODE_W = 2;
+
+// DMTD_CFG fields
+localparam integer VP_DMTD_HYST_LSB = 0;
+localparam integer VP_DMTD_AVG_LSB = 8;
+localparam integer VP_DMTD_AVG_W = 4;
+
+// LINK and PEER_CAL fields
+localparam integer VP_LINK_SLIDE_LSB = 0;
+localparam integer VP_LINK_EPOCH_LSB = 8;
+
+// SERVO_STATUS fields
+localparam integer VP_SERVO_STATE_LSB = 0;
+localparam integer VP_SERVO_HLP_LOCKED = 4;
+localparam integer VP_SERVO_LOCKED = 5;
+localparam integer VP_SERVO_HOLDOVER = 6;
