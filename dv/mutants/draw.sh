@@ -9,24 +9,23 @@ seed=${2:?seed}
 table=dv/mutants/mutants.tsv
 half=$((count / 2))
 
-# operator list: pattern, replacement, name
-operators=(
-  ' == | != |eq-ne'
-  ' != | == |ne-eq'
-  ' && | \|\| |and-or'
-  ' \|\| | \&\& |or-and'
-  ' >= | > |ge-gt'
-  ' > | >= |gt-ge'
-  ' < | <= |lt-le'
-  ' + | - |add-sub'
-  ' - | + |sub-add'
-  "1'b1|1'b0|one-zero"
-  "1'b0|1'b1|zero-one"
-  ' & | | |band-bor'
-  ' | | \& |bor-band'
-  '(!|(|not-drop'
-  ' ~| |inv-drop'
-)
+# operator list, tried in this order: literal text, replacement, name
+operators=$(printf '%s\t%s\t%s\n' \
+  ' == ' ' != ' eq-ne \
+  ' != ' ' == ' ne-eq \
+  ' && ' ' || ' and-or \
+  ' || ' ' && ' or-and \
+  ' >= ' ' > ' ge-gt \
+  ' > ' ' >= ' gt-ge \
+  ' < ' ' <= ' lt-le \
+  ' + ' ' - ' add-sub \
+  ' - ' ' + ' sub-add \
+  "1'b1" "1'b0" one-zero \
+  "1'b0" "1'b1" zero-one \
+  ' & ' ' | ' band-bor \
+  ' | ' ' & ' bor-band \
+  '(!' '(' not-drop \
+  ' ~' ' ' inv-drop)
 
 candidates() {
   for file in rtl/vp_*.v; do
@@ -47,16 +46,16 @@ is_control() {
 }
 
 pick() {
-  local text=$1
-  local entry pattern replacement name
-  for entry in "${operators[@]}"; do
-    IFS='|' read -r pattern replacement name <<<"$entry"
-    if printf '%s\n' "$text" | grep -q -- "$pattern"; then
-      printf '%s\t%s\n' "$name" "$(printf '%s\n' "$text" | sed "s/$pattern/$replacement/")"
-      return 0
-    fi
-  done
-  return 1
+  printf '%s\n' "$operators" | awk -F '\t' -v text="$1" '
+    {
+      at = index(text, $1)
+      if (at > 0) {
+        printf "%s\t%s%s%s\n", $3, substr(text, 1, at - 1), $2, substr(text, at + length($1))
+        found = 1
+        exit
+      }
+    }
+    END { exit found ? 0 : 1 }'
 }
 
 next_id=$(($(grep -c -E '^M[0-9]+' "$table" 2>/dev/null || true) + 1))
