@@ -1,0 +1,247 @@
+  // each reset alone in mid-traffic, then an access in its first cycle after
+
+  // back to traffic after a reset: master found again and fine stamps
+  task automatic resume_traffic(input int exchanges);
+    wait_cycles(50);
+    send_announce();
+    send_signaling();
+    wait_fine(150_000);
+    for (int k = 0; k < exchanges; k++) exchange(k, 1'b0);
+    drain();
+  endtask
+
+  // an exchange left open: Sync and Follow_Up taken, Delay_Req sent, no answer
+  task automatic open_exchange();
+    int s;
+    s = m.sync_seq;
+    send_sync(s);
+    send_fup(s);
+    wait_idle();
+    wait_dreq();
+    dreq_q.delete();
+    m.sync_seq = (s + 1) & 16'hFFFF;
+    wait_cycles(60);
+  endtask
+
+  task automatic wait_dac_frame_start(input bit helper);
+    int i;
+    for (i = 0; i < 5000; i++) begin
+      @(negedge clk_ref);
+      if ((helper ? dac_hlp_cs_n : dac_loc_cs_n) === 1'b0) break;
+    end
+    if (i == 5000) $fatal(1, "no dac frame to reset into");
+  endtask
+
+  // ref reset: PREADY low, a DAC frame in flight finishes, both DACs keep
+  // their codes and the servo restarts from them
+  task automatic test_rst_ref();
+    int          loc_held;
+    int          hlp_held;
+    int          loc_frames;
+    int          hlp_frames;
+    longint      access;
+    logic [31:0] value;
+    bit          err;
+    bring_up();
+    warm_up(8);
+
+    // both dacs away from nominal, then the servo's first local frame in flight
+    apb_write(VP_REG_CTRL, 32'h21 | (32'd1 << VP_CTRL_DAC_MANUAL));
+    for (int i = 0; i < 5; i++) begin
+      apb_write(VP_REG_MAN_LOC, 32'hB000);
+      apb_write(VP_REG_MAN_HLP, 32'h5000);
+      wait_cycles(150);
+    end
+    open_exchange();
+    apb_write(VP_REG_CTRL, 32'h21);
+    wait_dac_frame_start(1'b0);
+    wait_cycles(10);
+    loc_held = int'(u_top.osc_loc_last);
+    hlp_held = int'(u_top.osc_hlp_last);
+    loc_frames = loc_codes.size();
+    hlp_frames = hlp_codes.size();
+    $display("ref reset with the dacs at %04h and %04h, local frame in flight", loc_held,
+             hlp_held);
+    #(3000);
+    rst_ref_n = 1'b0;
+    counts_reset();
+    wait_cycles(30);
+    #(5000);
+    rst_ref_n = 1'b1;
+
+    // the first cycle after the reset input rises starts a read
+    apb_timed(1'b0, VP_REG_DTX, '0, 4'h0, ref_index($time) + 1, value, err, access);
+    if (err || value != SLAVE_DTX) fail($sformatf("first read after ref reset: %08h err %0d", value, err));
+    if (access != ref_release_n + 1)
+      fail($sformatf("read completed in cycle %0d, the reset released in %0d", access,
+                     ref_release_n));
+    if (tod_hist[ref_release_n%HIST] != 0) fail("time of day not zero after ref reset");
+    wait_cycles(100);
+    if (loc_codes.size() != loc_frames + 1 || loc_codes[$] != loc_held)
+      fail($sformatf("local frame in flight: %0d frames, last %04h, expected %04h",
+                     loc_codes.size() - loc_frames, loc_codes[$], loc_held));
+    if (loc_code != loc_held || hlp_code != hlp_held) fail("a dac moved in the ref reset");
+    if (loc_held == 'h8000 || hlp_held == 'h8000) fail("a held code is the nominal code");
+    resume_traffic(12);
+    if (loc_codes.size() <= loc_frames + 1 || hlp_codes.size() <= hlp_frames)
+      fail("the servo sent no code after the ref reset");
+    else if (loc_codes[loc_frames+1] != loc_held || hlp_codes[hlp_frames] != hlp_held)
+      fail($sformatf("first codes after the ref reset %04h %04h, held %04h %04h",
+                     loc_codes[loc_frames+1], hlp_codes[hlp_frames], loc_held, hlp_held));
+    if (records_seen < 8) fail($sformatf("%0d records after the ref reset", records_seen));
+    check_counters();
+  endtask
+
+  // rx reset in the middle of a frame, a frame in the first rx cycle after
+  // it, and the setpoint moved at once by the new bit slide
+  task automatic test_rst_rx();
+    sn_frame f;
+    longint  asserted;
+    longint  sfd_edge;
+    longint  rise_ps;
+    longint  first;
+    int      setpoint;
+    int      old_slide;
+    int      epoch;
+    bring_up();
+    warm_up(8);
+    epoch = int'(u_top.link_epoch);
+    send_announce();
+    f = m.tx_q[$];
+    while (f.edge_ps == 0) @(posedge clk_rx);
+    repeat (10) @(posedge clk_rx);
+    asserted = ref_index($time);
+    #(3000);
+    rst_rx_n = 1'b0;
+    foreach (stamped_q[i]) unsure_q.push_back(stamped_q[i]);
+    foreach (sent_q[i]) unsure_q.push_back(sent_q[i]);
+    stamped_q.delete();
+    sent_q.delete();
+    wait_cycles(8);
+    if (link_fall_n < asserted || link_fall_n > asserted + 4)
+      fail($sformatf("link fell in cycle %0d after an rx reset in %0d", link_fall_n, asserted));
+    old_slide = cal_slide;
+    rx_bitslide = 5'd12;
+    wait_cycles(20);
+
+    // an Announce whose sfd word is on the pins in the first rx cycle after
+    // the release, which comes two rx edges after the reset input rises
+    sfd_edge = rx_edge_after($time + 100) + 5 * REF_PERIOD_PS;
+    send_announce();
+    m.tx_q[$].start_ps = sfd_edge - 4 * REF_PERIOD_PS;
+    m.tx_q[$].expect_stamp = 1'b0;
+    unsure_q.delete();
+    dropped_note = " (an Announce had its sfd in the first rx cycle after the rx reset)";
+    #(sfd_edge - 2 * REF_PERIOD_PS + 4000 - $time);
+    rst_rx_n = 1'b1;
+    rise_ps = $time;
+    wait (u_top.rst_rx_n === 1'b1);
+    $display("rx reset input rises %0d ps, its synchronized reset %0d ps before the sfd word",
+             sfd_edge - rise_ps, sfd_edge - $time);
+    wait_idle();
+    wait_cycles(100);
+    dropped_note = "";
+    if (!u_top.link_up || int'(u_top.link_epoch) != ((epoch + 1) & 8'hFF) ||
+        u_top.link_bitslide != 5'd12)
+      fail($sformatf("after the rx reset: link %0d epoch %0d slide %0d", u_top.link_up,
+                     u_top.link_epoch, u_top.link_bitslide));
+
+    // the setpoint follows the new bit slide
+    if (vpm_cal_slide(ID_DUT, int'(cfg_drx), 12, setpoint) == 0) fail("model setpoint unchanged");
+    cal_slide = 12;
+    m.delay_ms += ((12 - old_slide) * UI_TENTHS) / 10;
+    if (int'(u_top.cal_setpoint) != setpoint)
+      fail($sformatf("setpoint %0d after the bit slide change, model %0d", u_top.cal_setpoint,
+                     setpoint));
+    first = records_seen;
+    resume_traffic(12);
+    if (records_seen - first < 8) fail($sformatf("%0d records after the rx reset",
+                                                 records_seen - first));
+  endtask
+
+  // dmtd reset during exchanges: samples stop, stamps coarse, then all again
+  task automatic test_rst_dmtd();
+    longint asserted;
+    longint release_ps;
+    longint first;
+    longint coarse_before;
+    bring_up();
+    warm_up(8);
+    fork
+      begin
+        wait_cycles(600);
+        asserted = ref_index($time);
+        #(3000);
+        rst_dmtd_n = 1'b0;
+        // the release keeps the tag counter in step with the helper setpoint
+        release_ps = RELEASE_PS + ((($time + 40_000_000 - RELEASE_PS) * 1000) /
+                                   (N * HLP_PERIOD_FS) + 1) * (N * HLP_PERIOD_FS / 1000);
+        #(release_ps - $time);
+        rst_dmtd_n = 1'b1;
+      end
+    join_none
+    coarse_before = model_coarse;
+    for (int k = 0; k < 20; k++) exchange(k, 1'b0);
+    if (dmtd_down_n < asserted || dmtd_down_n > asserted + 6)
+      fail($sformatf("dmtd_up fell in cycle %0d, the reset came in %0d", dmtd_down_n, asserted));
+    if (smp_last_n > dmtd_down_n && smp_last_n < dmtd_rise_n)
+      fail("samples while the dmtd domain was in reset");
+    if (model_coarse == coarse_before) fail("no exchange lost to a coarse stamp in the dmtd reset");
+    first = records_seen;
+    wait_fine(150_000);
+    for (int k = 0; k < 12; k++) exchange(k + 1, 1'b0);
+    drain();
+    if (records_seen - first < 8)
+      fail($sformatf("%0d records after the dmtd reset", records_seen - first));
+  endtask
+
+  // power-on reset: the dacs are taken at their nominal codes again
+  task automatic test_rst_por();
+    int          loc_frames;
+    int          hlp_frames;
+    longint      access;
+    longint      release_ps;
+    logic [31:0] value;
+    bit          err;
+    bring_up();
+    warm_up(4);
+
+    // both dacs well away from nominal first
+    apb_write(VP_REG_CTRL, 32'h21 | (32'd1 << VP_CTRL_DAC_MANUAL));
+    // one frame per write, each limited to the slew
+    for (int i = 0; i < 5; i++) begin
+      apb_write(VP_REG_MAN_LOC, 32'hB000);
+      apb_write(VP_REG_MAN_HLP, 32'h5000);
+      wait_cycles(150);
+    end
+    if (loc_code != 16'hB000 || hlp_code != 16'h5000)
+      fail($sformatf("manual codes not reached: %04h %04h", loc_code, hlp_code));
+    open_exchange();
+    loc_frames = loc_codes.size();
+    hlp_frames = hlp_codes.size();
+    #(3000);
+    rst_por_n = 1'b0;
+    counts_reset();
+    wait_cycles(20);
+    release_ps = RELEASE_PS + ((($time - RELEASE_PS) * 1000) / (N * HLP_PERIOD_FS) + 1) *
+        (N * HLP_PERIOD_FS / 1000);
+    #(release_ps - $time);
+    rst_por_n = 1'b1;
+    apb_timed(1'b0, VP_REG_DAC_LAST, '0, 4'h0, ref_index($time) + 1, value, err, access);
+    if (err || value != 32'h8000_8000)
+      fail($sformatf("DAC_LAST %08h in the first read after power-on reset", value));
+    if (access != ref_release_n + 1)
+      fail($sformatf("read completed in cycle %0d, the reset released in %0d", access,
+                     ref_release_n));
+    resume_traffic(12);
+    if (loc_codes.size() <= loc_frames || hlp_codes.size() <= hlp_frames) begin
+      fail("no dac frame after the power-on reset");
+    end else begin
+      if (loc_codes[loc_frames] < 'h8000 - SLEW[15:0] || loc_codes[loc_frames] > 'h8000 + SLEW[15:0] ||
+          hlp_codes[hlp_frames] < 'h8000 - SLEW[31:16] || hlp_codes[hlp_frames] > 'h8000 + SLEW[31:16])
+        fail($sformatf("first codes after power-on reset %04h %04h, not one slew from nominal",
+                       loc_codes[loc_frames], hlp_codes[hlp_frames]));
+    end
+    if (records_seen < 8) fail($sformatf("%0d records after the power-on reset", records_seen));
+    check_counters();
+  endtask

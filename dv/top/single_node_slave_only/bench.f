@@ -1,0 +1,3 @@
+// top: tb_single_node
++define+SN_SLAVE_ONLY
+-f dv/top/single_node/bench.f
