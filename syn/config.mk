@@ -1,0 +1,28 @@
+export DESIGN_NAME ?= vp_top
+export DESIGN_NICKNAME = vireo_ptp
+export PLATFORM = ihp-sg13g2
+
+export PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# a single unit is read from its own files and the wrappers
+ifeq ($(DESIGN_NAME),vp_top)
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -E '^rtl/.*\.v$$' $(PROJECT_DIR)/rtl/vp_default.f))
+else
+export VERILOG_FILES = $(sort $(wildcard $(PROJECT_DIR)/rtl/lib/*.v) $(wildcard $(PROJECT_DIR)/rtl/$(DESIGN_NAME)*.v))
+endif
+export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
+export SDC_FILE = $(PROJECT_DIR)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# Map every module on its own. On the flat netlist abc left high-fanout nets
+# unbuffered and added about 100,000 single buffers.
+export SYNTH_HIERARCHICAL = 1
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+export CORE_UTILIZATION = 35
+export CORE_MARGIN = 20
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+export USE_FILL = 1

@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# usage: bash syn/run_synth.sh [TOP]
+# TOP defaults to vp_top; a unit name (vp_mac, vp_tod, ...) synthesizes that
+# unit alone into build/synth_<unit>/.
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+top=${1:-vp_top}
+if [ "$top" = vp_top ]; then
+  work=$root/build/synth
+else
+  work=$root/build/synth_${top#vp_}
+fi
+
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
+export TMPDIR=/tmp
+export NUM_CORES=${NUM_CORES:-$(nproc)}
+
+mkdir -p "$work"
+rm -rf "$work/results" "$work/logs" "$work/reports" "$work/objects"
+
+flow=(make --no-print-directory -C "$work" -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" WORK_HOME="$work")
+"${flow[@]}" synth
+
+results=$work/results/ihp-sg13g2/vireo_ptp/base
+reports=$work/reports/ihp-sg13g2/vireo_ptp/base
+SLOW_LIB_FILES=$("${flow[@]}" print-SLOW_LIB_FILES | sed -n 's/^SLOW_LIB_FILES: *//p')
+FAST_LIB_FILES=$("${flow[@]}" print-FAST_LIB_FILES | sed -n 's/^FAST_LIB_FILES: *//p')
+export SLOW_LIB_FILES FAST_LIB_FILES
+
+export SYN_NETLIST=$results/1_2_yosys.v
+export SYN_SDC=$results/1_synth.sdc
+export SYN_TOP=$top
+export SYN_REPORT_DIR=$work
+sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1 || {
+  tail -n 20 "$work/sta.log"
+  echo "synth: timing failed (see $work/sta.log)"
+  exit 1
+}
+
+# every number must be found and parse
+fail=0
+cells=$(sed -En 's/^ *([0-9]+) +[0-9.E+-]+ +cells$/\1/p' "$reports/synth_stat.txt" | tail -n 1)
+if [ -z "$cells" ]; then
+  echo "synth: no cell count in $reports/synth_stat.txt"
+  fail=1
+fi
+area=$(sed -n 's/^ *Chip area for .*: *\([0-9.]*\)$/\1/p' "$reports/synth_stat.txt" | tail -n 1)
+
+clocks=$(sed -n 's/^slack slow setup \([a-z_]*\) .*/\1/p' "$work/sta.log")
+if [ "$top" = vp_top ] && [ "$(echo $clocks)" != "clk_ref clk_rx clk_dmtd" ]; then
+  echo "synth: expected clk_ref, clk_rx and clk_dmtd in $work/sta.log, found '$(echo $clocks)'"
+  fail=1
+elif [ -z "$clocks" ]; then
+  echo "synth: no clock in $work/sta.log"
+  fail=1
+fi
+
+echo "design $top: $cells cells, area ${area:-?} um^2"
+printf '%-10s %-6s %10s %10s\n' clock corner setup hold
+for clock in $clocks; do
+  for corner in slow fast; do
+    setup=$(sed -n "s/^slack $corner setup $clock \(.*\)/\1/p" "$work/sta.log")
+    hold=$(sed -n "s/^slack $corner hold $clock \(.*\)/\1/p" "$work/sta.log")
+    for value in "$setup" "$hold"; do
+      if ! [[ $value =~ ^-?[0-9]+\.[0-9]+$ ]]; then
+        echo "synth: $clock $corner slack does not parse: '$value'"
+        fail=1
+      fi
+    done
+    printf '%-10s %-6s %10s %10s\n' "$clock" "$corner" "$setup" "$hold"
+  done
+done
+exit $fail
