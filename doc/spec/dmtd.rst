@@ -1,5 +1,5 @@
-vp_dmtd
-=======
+DDMTD phase detector
+--------------------
 
 vp_dmtd is the DDMTD phase detector. It samples the ref clock, the rx clock
 and the external 10 MHz input with flops on the helper clock, finds the edges
@@ -16,7 +16,7 @@ the ref beat is N helper cycles long and one tag step of the rx channel is one
 phase step.
 
 Parameters
-----------
+~~~~~~~~~~
 
 ================  =======  =========================================================
 Parameter         Default  Meaning
@@ -27,7 +27,7 @@ Parameter         Default  Meaning
 ================  =======  =========================================================
 
 Ports
------
+~~~~~
 
 Widths use ``LOG2`` for ``VP_DMTD_LOG2`` and ``AVG_W`` for
 ``VP_DMTD_LOG2 + VP_AVG_FRAC_W``.
@@ -72,7 +72,7 @@ hold until the next one. Every output is zero while the ref-side half of the
 sample crossing is in reset.
 
 Sampling and tags
------------------
+~~~~~~~~~~~~~~~~~
 
 Each input passes through its own sampler cell (``vp_dmtd_sampler``): one
 helper-clock flop that takes the clock as data, followed by a two-flop
@@ -90,7 +90,7 @@ subsequence beats at N/4 samples per 10 MHz period and places the ext edge at
 the 10 MHz phase modulo 4 ns, with 25 phase steps per ext sample.
 
 Deglitcher
-----------
+~~~~~~~~~~
 
 Each channel has a deglitcher that works on its own sample stream. Its state
 is the declared level (reset low), a window flag, the window start tag, an
@@ -128,7 +128,7 @@ side after a dmtd reset (see Configuration crossing). A change of H takes
 effect on the next sample and can cause one slip on each channel.
 
 Beat periods
-------------
+~~~~~~~~~~~~
 
 The period of a channel's rising edge is its tag minus the tag of the same
 channel's previous rising edge, modulo 2^``VP_TAG_W``. When no rising edge of
@@ -138,7 +138,7 @@ per-beat sample reports the ref period of its own ref edge, and for rx and ext
 the period of the last edge paired with it.
 
 Pairing and phase
------------------
+~~~~~~~~~~~~~~~~~
 
 Every rx and ext edge is paired with one ref edge, the nearest one, and its
 phase is the tag difference taken modulo the channel's range M (N for rx, N/4
@@ -167,7 +167,7 @@ in phase steps but modulo 4 ns (0 to N/4 - 1), and moves in steps of 25 unless
 jitter dithers the ext samples.
 
 Slip flags
-----------
+~~~~~~~~~~
 
 A slip flag marks a missing or doubled edge. Let P be the period of the last ref edge
 declared before the channel edge (for the period check) or before the
@@ -194,7 +194,7 @@ because their periods are all ones. With no signal on the 10 MHz input,
 ``smp_ext_slip_o`` is set in every sample.
 
 Per-beat samples
-----------------
+~~~~~~~~~~~~~~~~
 
 A per-beat sample is formed when the ref channel declares a rising edge. It
 carries the ref tag, period and slip of that edge, and for each of rx and ext:
@@ -219,7 +219,7 @@ closer than about 10 helper cycles, which happens only on a ref slip), the
 newer sample replaces the one not yet sent.
 
 Averaging
----------
+~~~~~~~~~
 
 The rx and ext phases are averaged over blocks of 2^k paired edges, k =
 ``cfg_avg_log2_i`` (0 to 15). An edge with a slip is not averaged (see
@@ -244,7 +244,7 @@ the wrong side after a step of about half a period.)
 4N - 1).
 
 Clearing and validity
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 A clearing event empties a channel's block, sets its average to zero and its
 valid flag low. The next paired edge starts a new block, so a valid average
@@ -286,7 +286,7 @@ unlocks or the epoch changes, and rises again only with a sample that carries
 2^k edges taken after the dmtd domain saw the new state.
 
 Configuration crossing
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 The ref side sends ``{cfg_hyst_i, cfg_avg_log2_i, link_up_i, link_epoch_i,
 hlp_locked_i}`` through a holding register whenever that value differs from
@@ -298,7 +298,7 @@ While the ref-side half of this crossing is in reset, the dmtd domain treats
 the link as down and the helper as unlocked, and it keeps its last H and k.
 
 Registers
----------
+~~~~~~~~~
 
 ``DMTD_CFG`` in vp_csr drives the two configuration inputs. Its reset value is
 the top-level parameter ``VP_RST_DMTD_CFG`` (0x0000_0420).
@@ -314,7 +314,7 @@ The hysteresis of the reset value (4) suits N = 2^10. At N = 2^14 with
 10 ps rms jitter it is too small, and the unit testbench uses 32 there.
 
 Resets
-------
+~~~~~~
 
 =====================  ==================================================================
 Reset alone            Outcome
@@ -337,7 +337,7 @@ A crossing leaves reset 2 to 3 cycles of each of its clocks after both resets
 are released, and it accepts its first transfer in the cycle after that.
 
 Sampler model in benches
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit testbench can replace ``vp_dmtd_sampler`` with a model of the same
 name and ports (``vp_dmtd_sampler_meta``). When an edge of the sampled clock

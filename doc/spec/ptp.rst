@@ -123,8 +123,9 @@ Follow_Up   the transmit stamp of a Sync has arrived and its Follow_Up has
             not been chosen
 Delay_Resp  the queue holds an entry, the link is up and the calibration TLV
             of the current master epoch has been chosen
-Delay_Req   the assembler holds a slot waiting for its Delay_Req and no
-            receive commit is made in this cycle
+Delay_Req   the assembler holds a slot waiting for its Delay_Req, no receive
+            commit is made in this cycle, and no Delay_Req transmit stamp
+            arrives in this cycle or is held
 Sync        the Sync interval has elapsed
 Signaling   the link is up and either the Signaling interval has elapsed or
             no TLV has been chosen with the current master epoch
@@ -214,10 +215,24 @@ made in the cycle after the eof word.
 Master
 ~~~~~~
 
-The master epoch is ``(tod_step_epoch_i + link_epoch_i) mod 256``. The epoch of
-a stamp is its own step epoch plus the link epoch at its capture: for t1 the
-link epoch when its transmit stamp arrives, for t4 the stamp's
-``rx_ts_link_epoch_i``.
+The master epoch is ``(tod_step_epoch_i + link_epoch_i + offset) mod 256``. The
+epoch of a stamp is its own step epoch plus the link epoch at its capture plus
+the offset: for t1 the link epoch when its transmit stamp arrives, for t4 the
+stamp's ``rx_ts_link_epoch_i``.
+
+The offset is zero after a power-on reset (``rst_por_n_i``, the power-on reset
+released in step with the ref clock), and only that reset clears it. A ref
+reset restarts the step and link epochs, so without the offset the first
+master epoch after it would usually repeat the last one before it, and a slave
+could pair a t1 from before the reset with a t4 from after it. The engine
+keeps the master epoch that was in force three cycles before the ref reset was
+asserted. When the reset is released, the offset is set so that the master
+epoch is the kept one plus one, and every later step or link-up advances it as
+usual. The kept copy lags by three cycles so that it is never written from
+values sampled while the reset arrives. A frame chosen in those cycles is cut
+by the reset, because the transmit MAC is reset with the engine. A ref reset
+that begins within three cycles of the end of a power-on reset leaves the
+offset at zero.
 
 Sync is sent at its interval with the twoStepFlag. When its transmit stamp
 arrives (tag Sync), the Follow_Up becomes eligible with t1 and t1's epoch.
@@ -281,8 +296,10 @@ fup age      ref cycles since the slot was filled
 ===========  ====================================================================
 
 A slot is outstanding when its Delay_Req is wanted, or sent and its t4 is not
-present. At most one slot is outstanding. A single Delay_Req age counter
-counts ref cycles since the last Delay_Req was sent.
+present. At most one slot is outstanding. A Sync that arrives while the other
+slot is outstanding gets no Delay_Req (dreq none), so its exchange can never
+complete. A single Delay_Req age counter counts ref cycles since the last
+Delay_Req was sent.
 
 Writers
 ^^^^^^^
@@ -295,17 +312,17 @@ state, evaluated again in every cycle.
 
 #. Receive commit: the result of a received frame, in the cycle after its eof
    word, whether the frame is accepted or dropped.
-#. Delay_Req sent: the scheduler chooses the Delay_Req of the wanted slot.
-   The slot's dreq becomes sent with the next Delay_Req sequenceId, and the
-   Delay_Req age counter restarts.
 #. Transmit stamp: a stamp with tag Delay_Req is held from the cycle after it
    arrives until it is applied. It becomes t3 of the outstanding slot when
    that slot's Delay_Req is sent and has neither t3 nor t4. Otherwise it is
    dropped.
+#. Delay_Req sent: the scheduler chooses the Delay_Req of the wanted slot.
+   The slot's dreq becomes sent with the next Delay_Req sequenceId, and the
+   Delay_Req age counter restarts.
 #. Timeout, the first of: Announce timeout, Delay_Resp timeout (the
    outstanding slot has been sent and the Delay_Req age reaches
-   ``cfg_dresp_timeout_i``), Follow_Up timeout of slot 0, of slot 1 (a busy
-   slot without t1 whose age reaches ``cfg_fup_timeout_i``).
+   ``cfg_dresp_timeout_i``), age timeout of slot 0, of slot 1 (a busy slot
+   without t1 or with dreq none whose age reaches ``cfg_fup_timeout_i``).
 #. Release evaluation of one complete slot (t1, t3 and t4 present), the
    older one when both are complete.
 
@@ -313,6 +330,13 @@ Every event sees the state left by the events of earlier cycles. A timer
 counts the cycles after its start event, so a timeout of T first holds T
 cycles after the start, and a timeout of zero never holds. A holding register
 that is full when a new transmit stamp arrives takes the new stamp.
+
+The stamp goes before the Delay_Req choice, and the choice also waits while a
+stamp arrives, so a stamp is always applied or dropped before the next
+Delay_Req is sent. With the opposite order, a stamp held across an Announce
+timeout could become t3 of a Delay_Req sent for a new Sync in the same slot.
+A stamp normally arrives within eight cycles of its SFD, while the Delay_Req
+frame keeps the builder busy for about 29 cycles, so the wait costs nothing.
 
 Receive commit
 ^^^^^^^^^^^^^^
@@ -336,6 +360,32 @@ Sync is accepted as a restart instead of being dropped: ``ptp_evt_o[6]``
 pulses, the slots, the stored TLV and the last released sequenceId are
 cleared, and the Sync is then accepted as above into slot 0.
 
+An accepted Sync that is not newer than the last released sequenceId clears
+the last released sequenceId.
+
+Sync order
+^^^^^^^^^^
+
+Two sequenceIds are kept for Syncs, with separate jobs. The last accepted
+Sync decides every receive check on a Sync: DUPLICATE, SEQUENCE and the
+restart count. The last released sequenceId only guards a release. Because an
+accepted Sync is always newer than the last accepted one, a stale or repeated
+Sync never reaches a slot, whatever the last release is.
+
+The release check alone would fail after a long run of exchanges that are not
+released. Once the accepted ids have moved half the id space past the last
+release (for example a release at 0x0064, an exchange lost at 0x4064, then
+Sync 0x8064), every complete exchange would be discarded as older until the
+ids came round again. The last released sequenceId is therefore cleared when
+an accepted Sync is not newer than it, and the exchange of that Sync can be
+released. This cannot release out of order. A slot that was busy when the
+last release was made and is not newer than it is discarded with that
+release, so every slot held afterwards belongs to a Sync accepted later.
+
+The rule leaves restart detection alone. The restart count grows only on
+Syncs that fail the order check against the last accepted Sync, and the last
+release takes no part in that check.
+
 Release
 ^^^^^^^
 
@@ -348,8 +398,9 @@ A complete slot is released when all of these hold, and discarded
   are equal.
 * Neither t2 nor t4 is coarse. When the two epoch checks above hold and a
   stamp is coarse, the discard also pulses ``ptp_evt_o[7]``.
-* No exchange has been released since the master was found or restarted, or
-  seq is newer than the last released one.
+* No last released sequenceId is held (none since the master was found or
+  restarted, or it was cleared by a Sync as described above), or seq is newer
+  than it.
 
 The sequenceIds and port identities of the four parts agree by construction,
 because the receive checks match Follow_Up by seq and Delay_Resp by the
@@ -372,14 +423,18 @@ Timeouts
 ===================  ===========================================================
 Timeout              Effect
 ===================  ===========================================================
-Follow_Up            discards the slot, pulses ``ptp_evt_o[3]`` and ``[2]``
+Follow_Up            discards a busy slot without t1 whose age reaches
+                     ``cfg_fup_timeout_i``, pulses ``ptp_evt_o[3]`` and ``[2]``
+No Delay_Req         discards a busy slot with t1 and dreq none whose age
+                     reaches ``cfg_fup_timeout_i``, pulses ``ptp_evt_o[2]``
 Delay_Resp           discards the outstanding slot, pulses ``ptp_evt_o[4]`` and
                      ``[2]``
 Announce             loses the master as above, pulses ``ptp_evt_o[5]``
 ===================  ===========================================================
 
-Slots cleared by a master loss, a restart or a disable do not pulse
-``ptp_evt_o[2]``.
+With ``cfg_fup_timeout_i`` at zero, a slot with dreq none is freed only when a
+second newer Sync takes its place. Slots cleared by a master loss, a restart
+or a disable do not pulse ``ptp_evt_o[2]``.
 
 Events
 ~~~~~~
@@ -421,7 +476,8 @@ new epoch is sent first when it comes back.
 A ref reset clears all state and every output at once, including
 ``rec_valid_o`` and a frame being offered (the MAC is reset with it). The
 parser waits for the next sof word, and the sequenceId counters restart at
-zero.
+zero. Only the master epoch survives it, advanced by one as described under
+Master.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -432,6 +488,8 @@ Requests                                   Outcome
 several messages due in one cycle          the scheduler order decides, the rest wait
 receive commit and Delay_Req choice        the commit is applied, the Delay_Req is
                                            chosen in a later cycle
+Delay_Req stamp arriving or held and a     the stamp is applied or dropped, the
+wanted Delay_Req                           Delay_Req is chosen in a later cycle
 receive commit, transmit stamp and         the commit is applied, the stamp waits in
 timeout in one cycle                       its holding register and the timeout is
                                            evaluated again in the next cycle

@@ -326,7 +326,8 @@ Register         Fields            Use
 ===============  ================  ===============================================
 HLP_KP, HLP_KI   mant 15:0,        helper phase loop
                  shift 21:16
-FREQ_KP, FREQ_KI same              helper, main and ext frequency loops
+FREQ_KP,         same              helper, main and ext frequency loops
+FREQ_KI
 PHASE_KP,        same              main and ext phase loops
 PHASE_KI
 LOCK             threshold 15:0,   phase error threshold in DDMTD steps, count in

@@ -133,3 +133,21 @@ hardware update of one register or counter (Registers), a software step and a
 servo step (Time of day), two messages due in the same cycle and the writers
 of the exchange assembler (Protocol engine), and two requests to one DAC
 (Oscillator control).
+
+.. include:: spec/mac.rst
+
+.. include:: spec/ptp.rst
+
+.. include:: spec/ptp_model.rst
+
+.. include:: spec/tod.rst
+
+.. include:: spec/dmtd.rst
+
+.. include:: spec/cal.rst
+
+.. include:: spec/servo.rst
+
+.. include:: spec/osc.rst
+
+.. include:: spec/csr.rst

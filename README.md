@@ -1,0 +1,106 @@
+# Vireo-PTP
+
+Vireo-PTP is a hardware-only time-transfer core for one 1000BASE-X fiber
+port. It runs a fixed-role, two-step subset of IEEE 1588-2019 in logic,
+measures the phase between the recovered and the local clock with a DDMTD
+detector (0.977 ps steps at N = 2^14), and steers a local and a helper VCXO
+with fixed-point loops, so that a slave's time follows its master's. There is
+no processor: a node leaves reset and locks with no register access.
+
+```
+                 +---------------------------- vp_top -----------------------------+
+ GMII-16 rx ---->| vp_mac rx -[fifo]-> vp_mac -> vp_ptp -> vp_cal -> vp_servo -> vp_osc |--> 2 x SPI DAC
+ GMII-16 tx <----| vp_mac tx <-------------------- vp_ptp             |  ^  |           |
+                 |     ^ time of day, phase                           |  |  v           |
+ ext 10M, PPS -->| vp_tod <----------------------------- step --------+  |  vp_tod ----->|--> pps_o
+ clk_rx, clk_ref>| vp_dmtd (helper clock) -------- per-beat samples ------+              |
+ APB4 ---------->| vp_csr: registers, counters, interrupts                              |--> irq_o
+                 +---------------------------------------------------------------------+
+```
+
+The RTL is Verilog-2005 in eight units under `rtl/`, with shared
+definitions in `rtl/include/` and crossing wrappers in `rtl/lib/`. The
+specification is `doc/interface.rst`, the architecture `doc/architecture.rst`,
+the design review table `doc/design_review.rst` and the verification plan
+`doc/verification_plan.rst`. Software sees the registers through
+`sw/vp_regs.h`.
+
+## Features
+
+- GMII-16 receive and transmit at two octets per cycle, SFD in either lane,
+  16-bit parallel CRC-32, runt, giant, PHY error and overflow detection, a
+  16-word asynchronous receive FIFO, receive timestamps taken on both ref
+  edges and refined by the averaged DDMTD phase.
+- Master: two-step Sync and Follow_Up, Delay_Resp with a queue of two,
+  Announce, and a calibration TLV in Signaling with the master epoch, the
+  fixed delays, the bit slide and the frequency trim.
+- Slave: follows the first master, one Delay_Req per Sync, an exchange
+  assembler with two Sync slots that releases a whole t1 to t4 record or
+  nothing, timeouts, master-restart detection, and 15 drop reasons each
+  counted.
+- Time of day with 48-bit seconds, 30-bit nanoseconds and a 16-bit fraction,
+  frequency trim, atomic steps with a sub-cycle part, and a PPS output at
+  whole seconds or a programmed period.
+- DDMTD detector with deglitchers, centre-of-window tags, beat periods, slip
+  flags and 2^k averaging, for the rx clock and an external 10 MHz.
+- Calibration of the one-way delay from the round trip, the fixed delays, both
+  bit slides and the fiber asymmetry (ratio by a sequential divider), with a
+  median-of-N outlier filter.
+- Helper, frequency and phase PI loops on one sequential multiplier, with
+  acquire, track, holdover and relock, and a master mode that disciplines to
+  the external 10 MHz and PPS.
+- Two SPI DAC masters with clamp and slew limit against the last code sent,
+  a holdover average, and an output stage that only the power-on reset clears.
+- APB4 registers with reset values from top-level parameters, 32 saturating
+  counters, and a level interrupt.
+- Build options: `VP_MASTER_EN = 0` and `VP_EXTREF_EN = 0` give the
+  slave-only build. `VP_DMTD_LOG2` sets the helper ratio (14 shipped).
+
+## Build and test
+
+The test command is `bash .ci/run`, which installs the Debian packages it
+needs (tshark, zlib1g-dev) and runs `make ci`. The machine image provides
+Verilator 5.052, slang, Yosys with read_slang, and the OpenROAD flow.
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the default and slave-only builds |
+| `make elab` | Yosys on both builds: no latch, loop, undriven or multiply driven net |
+| `make test` | the C model's self-test and every bench in `dv/units` and `dv/top` |
+| `make mutants` | the planted faults of the units in `dv/mutants/ci_units` |
+| `make ci` | lint, elab, mutants and test |
+| `make model` | the Murphi models of the exchange protocol (not in CI) |
+| `make synth` | OpenROAD flow synthesis for IHP SG13G2 and timing at both corners (not in CI) |
+
+The closed-loop tests run at N = 2^10 with gains scaled for it (the values
+are in `doc/spec/servo.rst`), because one beat at 2^14 is 16,384 helper cycles
+and a lock would take too long to simulate in CI. The shipped build uses
+N = 2^14, and the accuracy target at 2^14 runs on vp_dmtd alone.
+
+## Measured results
+
+| Figure | Target | Measured | Make target (run) |
+| --- | --- | --- | --- |
+| 16-sample averaged phase error at 2^14, 10 ps rms jitter, 16 points | within +/-4 ps | 1.14 ps worst | `make test` (`dmtd/acc`) |
+| raw sample error with a 20 ps metastability window | under 50 ps | 12.4 ps worst | `make test` (`dmtd_meta/acc_meta`) |
+| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | mean -1.2 ps, deviation 3.1 ps | `make test` (`two_node/target2`) |
+| lock from cold start | 2,000 samples | 475 samples | `make test` (`two_node/target3`) |
+| relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step, 18 ps drift | `make test` (`two_node/target3`) |
+| coarse alignment after the first step | within +/-16 ns | -0.007 ns | `make test` (`two_node/e2e`) |
+| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none of 8,847 released records differs from the model | `make test` (`single_node/robust`, see known issues) |
+| cells, full default design | | 135,730 | `make synth` |
+| worst setup slack, slow corner | 0 or more | ref 7.55 ns, rx 11.01 ns, dmtd 10.36 ns | `make synth` |
+| worst hold slack before clock-tree synthesis | 0 or more | -0.203 ns, on output ports only | `make synth` |
+
+## Known issues
+
+- `make coverage`, `make formal` and `make pnr` are not built yet and fail
+  when called.
+- The exchange protocol was model-checked after the vp_ptp RTL was written,
+  not before. The three rules the models forced are being applied to the RTL.
+- The full design is 135,730 cells, so the layout will have to run unit by
+  unit or at reduced size. Hold slack is negative on the output ports before
+  clock-tree synthesis (-0.203 ns at the fast corner). Reset recovery and
+  removal and the skew of multi-bit crossings are not timed yet.
+- The runs listed in `dv/known_failures` fail and are kept: each stands in
+  the list below with its reason.
