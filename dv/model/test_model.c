@@ -202,6 +202,8 @@ static void test_osc(void)
   check(code == 0x1000 && !hi && lo, "clamp limits downward and flags it", NULL);
   code = vp_osc_limit(0x80C0, 0x8080, 0x0000, 0x80A0, 0x1000, &hi, &lo);
   check(code == 0x80A0 && hi, "clamp applies before slew", NULL);
+  code = vp_osc_limit(0x5000, 0x8000, 0x9000, 0x7000, 0xFFFF, &hi, &lo);
+  check(code == 0x7000 && lo, "MAX wins over a MIN above it", NULL);
   code = vp_osc_limit(0x8010, 0x8000, 0x0000, 0xFFFF, 0x10, &hi, &lo);
   check(code == 0x8010 && !hi && !lo, "a change of exactly the slew is not limited", NULL);
 
@@ -217,18 +219,24 @@ static void test_osc(void)
   check(code == 0x8040 && osc.dac[0].lim_hi, "fast requests move one slew per frame", NULL);
 
   vp_osc_reset(&osc, 0x8000, 0x8000);
-  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8002, 1);
-  check(osc.avg == 0x80010000u && vp_osc_hold_avg(&osc) == 0x8001,
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8010, 1);
+  check(osc.avg == 0x80100000u, "the first tracked load seeds the holdover average", NULL);
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8012, 1);
+  check(osc.avg == 0x80110000u && vp_osc_hold_avg(&osc) == 0x8011,
         "holdover average moves half way at tau 1", NULL);
   vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8000, 0);
-  check(osc.avg == 0x80010000u, "holdover average holds outside track", NULL);
+  check(osc.avg == 0x80110000u, "holdover average holds outside track", NULL);
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8004, 1);
+  check(osc.avg == 0x80040000u, "a new track seeds the average again", NULL);
+  vp_osc_track(&osc, 0);
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8008, 1);
+  check(osc.avg == 0x80080000u, "srv_track low between loads also seeds it", NULL);
   cfg.hold_tau = 2;
-  vp_osc_reset(&osc, 0x8000, 0x8000);
-  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x7FFF, 1);
-  check(osc.avg == 0x7FFFC000u && vp_osc_hold_avg(&osc) == 0x8000,
+  vp_osc_load(&osc, &cfg, VP_DAC_LOC, 0x8007, 1);
+  check(osc.avg == 0x8007C000u && vp_osc_hold_avg(&osc) == 0x8008,
         "holdover average shifts a negative difference arithmetically", NULL);
   vp_osc_load(&osc, &cfg, VP_DAC_HLP, 0x7000, 1);
-  check(osc.avg == 0x7FFFC000u && osc.dac[1].last == 0x7FC0,
+  check(osc.avg == 0x8007C000u && osc.dac[1].last == 0x7FC0,
         "helper loads leave the holdover average alone", NULL);
 }
 
@@ -352,13 +360,28 @@ static void servo_in_ideal(vp_servo_in_t *in, int log2)
   in->hold_avg = 0x8000;
 }
 
+// one cycle without an update, with the levels of the last update's inputs
+static void servo_cycle(vp_servo_t *srv, const vp_servo_cfg_t *cfg, const vp_servo_in_t *in,
+                        int restart, int step_ack, vp_servo_out_t *out)
+{
+  vp_servo_lv_t lv;
+
+  lv.dmtd_up = in->dmtd_up;
+  lv.restart = restart;
+  lv.link_up = in->link_up;
+  lv.link_epoch = in->link_epoch;
+  lv.master_valid = in->master_valid;
+  lv.step_ack = step_ack;
+  lv.hold_avg = in->hold_avg;
+  vp_servo_cycle(srv, cfg, &lv, out);
+}
+
 static void test_servo_fsm(void)
 {
   vp_servo_t srv;
   vp_servo_cfg_t cfg;
   vp_servo_in_t in;
   vp_servo_out_t out;
-  uint32_t evt = 0;
   int n;
 
   servo_cfg_default(&cfg);
@@ -439,9 +462,9 @@ static void test_servo_fsm(void)
   vp_servo_update(&srv, &cfg, &in, &out);
   check(out.step_req && out.step_sec == 0 && out.step_sub == -(40 * (1ll << 20) + 77),
         "step request from the first later result", NULL);
-  vp_servo_step_ack(&srv);
+  servo_cycle(&srv, &cfg, &in, 0, 1, &out);
   in.cal_valid = 0;
-  check(srv.state == VP_SRV_TRACK, "step acknowledge enters TRACK", NULL);
+  check(srv.state == VP_SRV_TRACK && !srv.step_pending, "step acknowledge enters TRACK", NULL);
 
   // lock after LOCK.count updates in threshold
   for (n = 0; n < 3; n++) {
@@ -457,7 +480,9 @@ static void test_servo_fsm(void)
   check(!out.step_req, "one large offset asks but does not step", NULL);
   vp_servo_update(&srv, &cfg, &in, &out);
   check(out.step_req && out.step_sub == -20 * (1ll << 20), "second large offset steps", NULL);
-  vp_servo_step_ack(&srv);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(!out.step_req, "no result asks while the request is up", NULL);
+  servo_cycle(&srv, &cfg, &in, 0, 1, &out);
   in.offset_sub = 2 * (1ll << 20);
   cfg.step_threshold = 3 << 20;
   vp_servo_update(&srv, &cfg, &in, &out);
@@ -468,22 +493,29 @@ static void test_servo_fsm(void)
   vp_servo_update(&srv, &cfg, &in, &out);
   vp_servo_update(&srv, &cfg, &in, &out);
   check(out.step_req && out.step_sub == -3000, "sub-cycle differences always step", NULL);
-  vp_servo_step_ack(&srv);
+  servo_cycle(&srv, &cfg, &in, 0, 1, &out);
   in.cal_valid = 0;
 
-  // link loss: holdover with the average code, then relock after a new epoch
+  // link loss: holdover at once with the average code, relock after a new epoch
   in.link_up = 0;
   in.hold_avg = 0x8123;
-  vp_servo_update(&srv, &cfg, &in, &out);
+  servo_cycle(&srv, &cfg, &in, 0, 0, &out);
   check(out.holdover && !out.locked && (out.evt & (1u << VP_SRV_EVT_HOLDOVER)) &&
-            (out.evt & (1u << VP_SRV_EVT_UNLOCK)),
-        "link loss enters holdover", NULL);
+            (out.evt & (1u << VP_SRV_EVT_UNLOCK)) && out.once_req && out.once_code == 0x8123,
+        "link loss enters holdover at once with one request of the average", NULL);
+  servo_cycle(&srv, &cfg, &in, 0, 0, &out);
+  check(!out.once_req && !out.evt, "the at-once entry is made once", NULL);
   vp_servo_update(&srv, &cfg, &in, &out);
-  check(out.loc_req && out.loc_code == 0x8123, "holdover requests the average", NULL);
+  check(out.loc_req && out.loc_code == 0x8123 && !out.once_req,
+        "holdover requests the average on every update", NULL);
   in.link_up = 1;
   vp_servo_update(&srv, &cfg, &in, &out);
   check(out.holdover, "holdover waits for a new link epoch", NULL);
   in.link_epoch = 1;
+  in.rx_ok = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.holdover, "holdover exit needs smp_rx_ok", NULL);
+  in.rx_ok = 1;
   vp_servo_update(&srv, &cfg, &in, &out);
   check(out.state == VP_SRV_RELOCK, "new link epoch starts relock", NULL);
   for (n = 0; n < 3; n++) {
@@ -491,18 +523,42 @@ static void test_servo_fsm(void)
   }
   check(out.state == VP_SRV_TRACK && out.locked, "relock returns to TRACK when locked", NULL);
 
-  // slip burst
+  // slip windows start on entry from HOLDOVER and run on through TRACK
+  check(srv.slip_updates == 3, "RELOCK to TRACK keeps the slip window", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  for (n = 0; n < 3; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
   in.rx_slip = 1;
   vp_servo_update(&srv, &cfg, &in, &out);
-  check(out.state == VP_SRV_TRACK && (out.evt & 1u), "one slip is reported", NULL);
+  check(out.state == VP_SRV_TRACK && (out.evt & 1u), "a slip is reported", NULL);
   vp_servo_update(&srv, &cfg, &in, &out);
-  check(out.holdover, "SLIP.burst slips in the window enter holdover", NULL);
+  check(out.state == VP_SRV_TRACK, "slips in two windows do not add up", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.holdover && (out.evt & (1u << VP_SRV_EVT_UNLOCK)) && !out.once_req,
+        "SLIP.burst slips in one window enter holdover at the end of the update", NULL);
   in.rx_slip = 0;
 
+  // a slip burst in the update that reaches the lock count: no lock event
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_RELOCK, "slip holdover exits without a new epoch", NULL);
+  in.rx_slip = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  in.rx_slip = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  in.rx_slip = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  in.rx_slip = 0;
+  check(out.holdover && !out.locked && !(out.evt & (1u << VP_SRV_EVT_LOCK)),
+        "no lock rises in an update that enters holdover", NULL);
+
   // dmtd down turns the helper off at once
-  vp_servo_force(&srv, &cfg, 0, 0, &evt);
-  check(srv.hlp_state == VP_HLP_OFF && (evt & (1u << VP_SRV_EVT_HLP_UNLOCK)),
-        "dmtd down turns the helper off", NULL);
+  in.dmtd_up = 0;
+  servo_cycle(&srv, &cfg, &in, 0, 0, &out);
+  check(srv.hlp_state == VP_HLP_OFF && (out.evt & (1u << VP_SRV_EVT_HLP_UNLOCK)) &&
+            (srv.hold_mask & (1u << VP_HOLD_HELPER)),
+        "dmtd down turns the helper off and adds the helper cause", NULL);
+  in.dmtd_up = 1;
 
   // master without an external reference sends the nominal code once
   cfg.role_master = 1;
@@ -516,6 +572,409 @@ static void test_servo_fsm(void)
         "master enters FREE with the nominal code", NULL);
   vp_servo_update(&srv, &cfg, &in, &out);
   check(!out.loc_req, "FREE sends it only once", NULL);
+}
+
+// servo rules that act at once, and the master's external reference path
+
+static void test_servo_rules(void)
+{
+  vp_servo_t srv;
+  vp_servo_cfg_t cfg;
+  vp_servo_in_t in;
+  vp_servo_out_t out;
+
+  servo_cfg_default(&cfg);
+  servo_in_ideal(&in, 10);
+
+  // helper leaves LOCKED inside an update while tracking
+  vp_servo_init(&srv, 10, 1, 1);
+  srv.hlp_state = VP_HLP_LOCKED;
+  srv.state = VP_SRV_TRACK;
+  srv.locked = 1;
+  in.hold_avg = 0x8042;
+  in.ref_tag = 512;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.loc_req && out.once_req && out.once_code == 0x8042 && out.holdover &&
+            (out.evt & (1u << VP_SRV_EVT_HLP_UNLOCK)) &&
+            (out.evt & (1u << VP_SRV_EVT_HOLDOVER)) && (out.evt & (1u << VP_SRV_EVT_UNLOCK)),
+        "helper unlock in an update enters holdover at once after it", NULL);
+  in.ref_tag = 0;
+
+  // the acquire rule wins over an acknowledge in the same cycle
+  vp_servo_init(&srv, 10, 1, 1);
+  srv.hlp_state = VP_HLP_LOCKED;
+  srv.state = VP_SRV_STEP;
+  srv.step_pending = 1;
+  in.master_valid = 0;
+  servo_cycle(&srv, &cfg, &in, 0, 1, &out);
+  check(out.state == VP_SRV_WAIT_HELPER && !srv.step_pending,
+        "master loss in STEP wins over the acknowledge", NULL);
+  in.master_valid = 1;
+
+  // a raised step stays up through a restart
+  srv.state = VP_SRV_STEP;
+  srv.step_pending = 1;
+  servo_cycle(&srv, &cfg, &in, 1, 0, &out);
+  check(out.state == VP_SRV_IDLE && srv.step_pending && srv.hlp_state == VP_HLP_OFF,
+        "restart returns to IDLE with the step request kept", NULL);
+  servo_cycle(&srv, &cfg, &in, 0, 1, &out);
+  check(out.state == VP_SRV_IDLE && !srv.step_pending, "a late acknowledge leaves IDLE alone",
+        NULL);
+
+  // master loss in holdover adds its cause, and relock needs master_valid
+  vp_servo_init(&srv, 10, 1, 1);
+  srv.hlp_state = VP_HLP_LOCKED;
+  srv.state = VP_SRV_RELOCK;
+  in.master_valid = 0;
+  servo_cycle(&srv, &cfg, &in, 0, 0, &out);
+  check(out.holdover && out.once_req && srv.hold_mask == (1u << VP_HOLD_MASTER),
+        "master loss in RELOCK enters holdover", NULL);
+  in.link_up = 0;
+  in.link_epoch = 7;
+  servo_cycle(&srv, &cfg, &in, 0, 0, &out);
+  check(!out.once_req && srv.hold_mask == ((1u << VP_HOLD_MASTER) | (1u << VP_HOLD_LINK)) &&
+            srv.hold_epoch == 7,
+        "link loss in holdover joins the mask with its epoch", NULL);
+  in.link_up = 1;
+  in.master_valid = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.holdover, "the link cause holds until a new epoch", NULL);
+  in.link_epoch = 8;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_RELOCK && srv.hold_mask == 0, "all causes cleared, relock", NULL);
+  in.link_epoch = 0;
+}
+
+static uint32_t pattern_of(int slot, int edge_bit)
+{
+  uint32_t pattern = 0;
+
+  for (int bit = 0; bit < VP_PATTERN_BITS; bit++) {
+    int phase = (4 * bit - slot + 100) % VP_PATTERN_BITS;
+
+    if ((phase != 0 && phase <= 12) || (phase == 0 && edge_bit)) {
+      pattern |= 1u << bit;
+    }
+  }
+  return pattern;
+}
+
+static void test_servo_master(void)
+{
+  vp_servo_t srv;
+  vp_servo_cfg_t cfg;
+  vp_servo_in_t in;
+  vp_servo_out_t out;
+  vp_capture_t cap;
+  vp_step_t step;
+  vp_ts_t pps = vp_ts_make(100, 1000, 0x1234);
+  int n;
+
+  // capture: slot 7 and a window 20 ns before the stamp put the edge 8 ns after it
+  vp_servo_capture(pps, pattern_of(7, 0), vp_ts_make(100, 1396, 0), &cap);
+  check(cap.matches == 1 && cap.slot == 7 && cap.gap == -20 && cap.offset == 8 &&
+            cap.quarter == 2 && cap.usable,
+        "capture finds slot 7, o = 8 ns, q = 2", NULL);
+  vp_servo_capture(pps, pattern_of(7, 1), vp_ts_make(100, 1396, 0), &cap);
+  check(cap.usable && cap.slot == 7, "the bit on the edge is not compared", NULL);
+  vp_servo_capture(pps, pattern_of(10, 0), vp_ts_make(100, 1396, 0), &cap);
+  check(!cap.usable && cap.offset == 20, "o of 20 ns is not usable", NULL);
+  vp_servo_capture(pps, pattern_of(0, 0), vp_ts_make(100, 1407, 0), &cap);
+  check(cap.slot == 0 && cap.gap == -9 && cap.offset == 91 && !cap.usable,
+        "an edge 91 ns after the stamp is not usable", NULL);
+  vp_servo_capture(pps, 0, vp_ts_make(100, 1396, 0), &cap);
+  check(cap.matches == 0 && !cap.usable, "a flat pattern matches no slot", NULL);
+  vp_servo_capture(pps, pattern_of(3, 0), vp_ts_make(100, 1000 + 416 + 1001, 0), &cap);
+  check(cap.gap == 1001 && !cap.usable, "a window over 1000 ns after the stamp is not usable",
+        NULL);
+  vp_servo_capture(pps, pattern_of(3, 0), vp_ts_make(100, 1000 + 416 - 500, 0), &cap);
+  check(cap.gap == -500 && cap.offset == 12 && cap.quarter == 3 && cap.usable,
+        "a window 500 ns before the stamp is still usable", NULL);
+  vp_servo_capture(vp_ts_make(4, 999999900, 0), pattern_of(5, 0), vp_ts_make(5, 300, 0), &cap);
+  check(cap.gap == -16 && cap.offset == 4 && cap.quarter == 1 && cap.usable,
+        "the gap is taken across a second", NULL);
+
+  // ext step puts the second 8 ns after the stamp
+  vp_servo_ext_step_of(vp_ts_make(5, 999999992, 0), &step);
+  check(step.zero, "stamp 8 ns before a second gives no step", NULL);
+  vp_servo_ext_step_of(vp_ts_make(5, 100, 0x8000), &step);
+  check(step.sec == 0 && step.sub == -((108ll << 16) + 0x8000), "small x steps back", NULL);
+  vp_servo_ext_step_of(vp_ts_make(5, 700000000, 0), &step);
+  check(step.sub == (299999992ll << 16), "x past half a second steps forward", NULL);
+
+  // settle with the wider threshold, then a capture with q = 1
+  servo_cfg_default(&cfg);
+  cfg.role_master = 1;
+  cfg.extref = 1;
+  servo_in_ideal(&in, 10);
+  vp_servo_init(&srv, 10, 1, 1);
+  srv.hlp_state = VP_HLP_LOCKED;
+  srv.state = VP_SRV_EXT_SETTLE;
+  in.ext_ok = 1;
+  in.ext_phase = 29;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.phase_ran && out.phase_err == -29 && srv.count == 0,
+        "ext settle error outside LOCK.threshold + 24", NULL);
+  in.ext_phase = 28;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.count == 1 && out.state == VP_SRV_EXT_SETTLE, "ext settle counts inside + 24", NULL);
+  in.pps_valid = 1;
+  in.pps_ts = pps;
+  in.pps_pattern = pattern_of(6, 0);
+  in.pps_tod = vp_ts_make(100, 1396, 0);
+  in.ext_ok = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_EXT_SETTLE, "no capture before SETTLE.count", NULL);
+  in.ext_ok = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_EXT_STEP && srv.ext_sp == 256 && srv.ext_pos == 256 + 28,
+        "usable capture with q = 1 sets ext_sp and ext_pos", NULL);
+  in.pps_valid = 0;
+
+  // the ramp moves ext_sp by N/64 per ext sample
+  in.ext_phase = 30;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.ext_pos == 286 && srv.ext_sp == 272 && out.phase_err == 272 - 286,
+        "ext_pos follows the phase, ext_sp ramps up", NULL);
+  in.ext_ok = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.ext_sp == 272 && !out.phase_ran, "no ramp without an ext sample", NULL);
+  in.ext_ok = 1;
+  for (n = 0; n < 14; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(srv.ext_sp == 496 && srv.count == 0, "no alignment count during the ramp", NULL);
+  srv.ext_pos = 500;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.ext_sp == 512 && srv.count == 1 && out.phase_err == 12,
+        "ramp reaches N/2 in 16 samples and that update counts", NULL);
+
+  // after the ramp, SETTLE.count aligned updates and a q = 2 capture step
+  srv.count = 0;
+  srv.ext_pos = 510;
+  in.pps_valid = 1;
+  in.pps_pattern = pattern_of(7, 0);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.count == 1 && !out.step_req, "one aligned update is not enough", NULL);
+  in.pps_pattern = pattern_of(6, 0);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.count == 2 && !out.step_req, "a capture with q = 1 gives no step", NULL);
+  in.pps_pattern = pattern_of(7, 0);
+  in.ext_ok = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.step_req && out.step_sec == 0 && out.step_sub == -((1008ll << 16) + 0x1234),
+        "a q = 2 capture steps the second onto the edge", NULL);
+  in.pps_valid = 0;
+  in.ext_ok = 1;
+  servo_cycle(&srv, &cfg, &in, 0, 1, &out);
+  check(out.state == VP_SRV_TRACK, "acknowledge enters TRACK", NULL);
+
+  // ext loss after 32 updates without a sample, then the holdover exit count
+  vp_servo_update(&srv, &cfg, &in, &out);
+  in.ext_ok = 0;
+  for (n = 0; n < 31; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(out.state == VP_SRV_TRACK, "31 updates without ext samples stay in TRACK", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.holdover && (out.evt & (1u << VP_SRV_EVT_EXT_LOST)) &&
+            (out.evt & (1u << VP_SRV_EVT_HOLDOVER)),
+        "the 32nd enters holdover with the ext-lost event", NULL);
+  in.ext_ok = 1;
+  for (n = 0; n < 5; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  in.ext_ok = 0;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.count == 5, "an update without an ext sample neither counts nor clears", NULL);
+  srv.hlp_state = VP_HLP_PHASE;
+  in.ext_ok = 1;
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(srv.count == 0 && out.holdover, "helper outside LOCKED clears the count", NULL);
+  srv.hlp_state = VP_HLP_LOCKED;
+  for (n = 0; n < 7; n++) {
+    vp_servo_update(&srv, &cfg, &in, &out);
+  }
+  check(out.holdover, "seven ext samples are not enough", NULL);
+  vp_servo_update(&srv, &cfg, &in, &out);
+  check(out.state == VP_SRV_EXT_FREQ, "the eighth leaves for EXT_FREQ", NULL);
+
+  // helper unlock: EXT_FREQ back to WAIT_HELPER, TRACK to holdover at once
+  srv.hlp_state = VP_HLP_PHASE;
+  servo_cycle(&srv, &cfg, &in, 0, 0, &out);
+  check(out.state == VP_SRV_WAIT_HELPER && !out.once_req, "helper unlock stops EXT_FREQ", NULL);
+  srv.state = VP_SRV_TRACK;
+  servo_cycle(&srv, &cfg, &in, 0, 0, &out);
+  check(out.holdover && out.once_req, "helper unlock takes a master TRACK to holdover", NULL);
+}
+
+// time of day
+
+static void test_tod(void)
+{
+  vp_pps_t pps;
+  int bad;
+  int fires;
+
+  check_i64("increment adds the peer trim in a slave", vp_tod_inc(100, 50, 1, 0),
+            (1 << 20) + 150);
+  check_i64("a master ignores the peer trim", vp_tod_inc(100, 50, 1, 1), (1 << 20) + 100);
+  check_i64("an invalid peer trim is ignored", vp_tod_inc(100, 50, 0, 0), (1 << 20) + 100);
+  check_i64("trim clamps high", vp_tod_inc(1 << 19, 1 << 19, 1, 0), (1 << 20) + (1 << 19) - 1);
+  check_i64("trim clamps low", vp_tod_inc(INT32_MIN, -1, 1, 0), (1 << 20) - (1 << 19));
+
+  check(ts_equal(vp_tod_step(vp_ts_make(10, 999999990, 0), 1 << 20, 0, 10ll << 16),
+                 vp_ts_make(11, 16, 0)),
+        "step adds the increment and carries into the second", NULL);
+  check(ts_equal(vp_tod_step(vp_ts_make(10, 0, 0), 1 << 20, 0, 2 * VP_SUB_PER_SEC),
+                 vp_ts_make(11, 15, 0xFFFF)),
+        "step sub-second part clamps to one second less one unit", NULL);
+  check(ts_equal(vp_tod_step(vp_ts_make(0, 0, 0), 1 << 20, -1, 0),
+                 vp_ts_make(VP_SEC_MASK, 16, 0)),
+        "seconds wrap modulo 2^48", NULL);
+  check(ts_equal(vp_tod_set(5, 1000000005), vp_ts_make(6, 5, 0)),
+        "set reduces nanoseconds of 10^9 or more", NULL);
+  check(ts_equal(vp_tod_ext_stamp(vp_ts_make(6, 10, 7)), vp_ts_make(5, 999999978, 7)),
+        "external PPS stamp is 32 ns before the capture", NULL);
+
+  bad = 0;
+  for (int i = 0; i < 2000; i++) {
+    vp_ts_t a = random_ts();
+    int64_t inc = (1 << 20) + (int64_t)(rng() % (1 << 20)) - (1 << 19);
+    int64_t sec = vp_sext(rng(), VP_SEC_W);
+    int64_t sub = (int64_t)(rng() % (2 * VP_SUB_PER_SEC - 1)) - (VP_SUB_PER_SEC - 1);
+    vp_ts_t want = ts_from_total(ts_total(a) + inc + (i128)sec * VP_SUB_PER_SEC + sub);
+
+    if (!ts_equal(vp_tod_step(a, inc, sec, sub), want)) {
+      bad++;
+    }
+  }
+  check(bad == 0, "tod step matches 128-bit arithmetic on 2000 cases", NULL);
+
+  // whole seconds, the first one being second 1
+  vp_pps_init(&pps);
+  check(!vp_pps_check(&pps, vp_ts_make(0, 999999999, 0xFFFF), 0, 0), "no PPS before second 1",
+        NULL);
+  check(vp_pps_check(&pps, vp_ts_make(1, 8, 0), 1, 250000000), "PPS at the first cycle past 1 s",
+        NULL);
+  check(!vp_pps_check(&pps, vp_ts_make(1, 249999999, 0xFFFF), 0, 0),
+        "no period instant one unit early", NULL);
+  check(vp_pps_check(&pps, vp_ts_make(1, 250000000, 0), 0, 0), "period instant at 250 ms", NULL);
+  check(vp_pps_check(&pps, vp_ts_make(1, 500000010, 0), 0, 0) &&
+            vp_pps_check(&pps, vp_ts_make(1, 750000000, 0), 0, 0) &&
+            !vp_pps_check(&pps, vp_ts_make(1, 999999999, 0), 0, 0),
+        "three period instants in the second", NULL);
+  check(vp_pps_check(&pps, vp_ts_make(2, 0, 0), 0, 250000000) &&
+            !vp_pps_check(&pps, vp_ts_make(2, 600000000, 0), 0, 0),
+        "period settings are taken at each second", NULL);
+
+  // a period that does not divide the second gives a shorter last interval
+  vp_pps_check(&pps, vp_ts_make(3, 0, 0), 1, 300000000);
+  fires = 0;
+  for (int k = 1; k <= 20; k++) {
+    fires += vp_pps_check(&pps, vp_ts_make(3, (uint32_t)k * 50000000 - 1, 0), 0, 0);
+  }
+  check(fires == 3, "300 ms period fires three times in a second", NULL);
+
+  // at most one instant per cycle, and the whole second drops the rest
+  vp_pps_check(&pps, vp_ts_make(4, 0, 0), 1, 8);
+  fires = 0;
+  for (int k = 1; k <= 10; k++) {
+    fires += vp_pps_check(&pps, vp_ts_make(4, (uint32_t)k * 16, 0), 0, 0);
+  }
+  check(fires == 10 && pps.due_ns == 88, "8 ns period lags at one instant per cycle", NULL);
+  check(vp_pps_check(&pps, vp_ts_make(5, 3, 0), 0, 0) && !pps.due_valid,
+        "the whole second drops pending instants", NULL);
+
+  // after a step the next instant is the next whole second
+  vp_pps_check(&pps, vp_ts_make(6, 0, 0), 1, 100000000);
+  vp_pps_stepped(&pps, vp_ts_make(9, 0, 0));
+  check(!vp_pps_check(&pps, vp_ts_make(9, 100000000, 0), 0, 0) &&
+            vp_pps_check(&pps, vp_ts_make(10, 0, 0), 0, 0),
+        "a step stops the period sequence until the next second", NULL);
+}
+
+// master Delay_Req queue
+
+static void test_master_queue(void)
+{
+  vp_codec_cfg_t cfg;
+  vp_master_t m;
+  vp_rx_t rx;
+  vp_msg_t resp;
+  int verdicts[4];
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.enable = 1;
+  cfg.master = 1;
+  cfg.clock_id = 0x025650FFFE000001ull;
+  cfg.port = 1;
+  vp_master_init(&m);
+
+  memset(&rx, 0, sizeof(rx));
+  rx.verdict = VP_ACCEPT;
+  rx.has_ts = 1;
+  rx.step_epoch = rx.tod_step_epoch = 3;
+  rx.link_epoch = rx.cur_link_epoch = 250;
+  rx.msg.type = VP_MSG_DELAY_REQ;
+  rx.msg.clock_id = 0x1111;
+  rx.msg.port = 2;
+  rx.msg.correction = 5000;
+  for (int i = 0; i < 3; i++) {
+    rx.msg.seq = (uint16_t)(40 + i);
+    rx.ts = vp_ts_make(7, 100 + (uint32_t)i, 0x0300);
+    rx.coarse = i == 1;
+    verdicts[i] = vp_master_receive(&m, &rx);
+  }
+  check(verdicts[0] == VP_ACCEPT && verdicts[1] == VP_ACCEPT && verdicts[2] == VP_DROP_QUEUE_FULL,
+        "the queue holds two Delay_Req and drops a third", NULL);
+
+  rx.msg.port = 3;
+  check(vp_master_receive(&m, &rx) == VP_DROP_SOURCE, "a second port is dropped as SOURCE",
+        NULL);
+  rx.msg.port = 2;
+  rx.has_ts = 0;
+  check(vp_master_receive(&m, &rx) == VP_DROP_TS_MISMATCH, "no stamp is a TS_MISMATCH", NULL);
+  rx.has_ts = 1;
+
+  check(!vp_master_resp_eligible(&m, vp_master_epoch(3, 250, 0)),
+        "no Delay_Resp before the TLV of the epoch", NULL);
+  vp_master_tlv_chosen(&m, vp_master_epoch(3, 250, 0));
+  check(vp_master_resp_eligible(&m, 253), "Delay_Resp after the TLV of epoch 253", NULL);
+  check(vp_master_epoch(3, 255, 10) == 12, "master epoch adds the offset modulo 256", NULL);
+
+  vp_master_resp(&m, &cfg, 0xFE, &resp);
+  check(resp.type == VP_MSG_DELAY_RESP && resp.seq == 40 && resp.correction == 5000 - 0x0300 &&
+            resp.type_specific == (253u << 24) && resp.ts_sec == 7 && resp.ts_ns == 100 &&
+            resp.target_clock_id == 0x1111 && resp.target_port == 2 && resp.log_interval == 0xFE,
+        "Delay_Resp carries t4, the epoch and the requester", NULL);
+  vp_master_resp_sent(&m);
+  vp_master_resp(&m, &cfg, 0xFE, &resp);
+  check(resp.seq == 41 && resp.type_specific == ((253u << 24) | (1u << 16)),
+        "second entry follows, with its coarse flag", NULL);
+
+  // link loss forgets the slave and keeps the queue
+  vp_master_set_link(&m, 0);
+  check(!vp_master_resp_eligible(&m, 253) && m.count == 1, "no Delay_Resp while the link is down",
+        NULL);
+  vp_master_set_link(&m, 1);
+  rx.msg.port = 3;
+  rx.link_epoch = 251;
+  check(vp_master_receive(&m, &rx) == VP_DROP_EPOCH, "a stamp of the old link epoch is dropped",
+        NULL);
+  rx.cur_link_epoch = 251;
+  check(vp_master_receive(&m, &rx) == VP_ACCEPT && m.count == 2 && m.slave_port == 3,
+        "a new slave is learned after the link comes back", NULL);
+  check(!vp_master_resp_eligible(&m, vp_master_epoch(3, 251, 0)),
+        "the new epoch needs its own TLV first", NULL);
+  vp_master_set_offset(&m, 7);
+  vp_master_set_enable(&m, 0);
+  check(m.count == 0 && !m.slave_known && !m.tlv_sent && m.offset == 7,
+        "disable clears the queue and keeps the epoch offset", NULL);
+  vp_master_set_enable(&m, 1);
+  rx.msg.seq = 50;
+  vp_master_receive(&m, &rx);
+  check(m.entry[0].epoch == vp_master_epoch(3, 251, 7), "t4 epoch includes the offset", NULL);
 }
 
 // message codec
@@ -1005,6 +1464,39 @@ static void test_asm(void)
         "announce timeout loses the master", NULL);
   verdict = feed(&as, VP_MSG_SYNC, 14, t1, 0, 0, &res);
   check(verdict == VP_DROP_SOURCE, "sync after the master is lost drops as SOURCE", NULL);
+
+  // a lost exchange half the id space past the last release
+  feed(&as, VP_MSG_ANNOUNCE, 0, t1, 0, 0, &res);
+  feed(&as, VP_MSG_SIGNALING, 0, t1, 6, 0, &res);
+  feed(&as, VP_MSG_SYNC, 0x0064, t1, 0, 0, &res);
+  vp_asm_dreq_sent(&as);
+  vp_asm_tx_stamp(&as, t3, 0, 0, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 0x0064, t1, 0x06000000, 0, &res);
+  feed(&as, VP_MSG_DELAY_RESP, (uint16_t)(as.dreq_seq - 1), t4, 0x06000000, 0, &res);
+  check(res.released == 1 && as.released_valid, "release at 0x0064", NULL);
+  feed(&as, VP_MSG_SYNC, 0x4064, t1, 0, 0, &res);
+  vp_asm_dreq_sent(&as);
+  vp_asm_timeout(&as, VP_TIMEOUT_DRESP, 0, 0, &res);
+  verdict = feed(&as, VP_MSG_SYNC, 0x8064, t1, 0, 0, &res);
+  check(verdict == VP_ACCEPT && !as.released_valid,
+        "a sync not newer than the last release clears it", NULL);
+  vp_asm_dreq_sent(&as);
+  vp_asm_tx_stamp(&as, t3, 0, 0, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 0x8064, t1, 0x06000000, 0, &res);
+  feed(&as, VP_MSG_DELAY_RESP, (uint16_t)(as.dreq_seq - 1), t4, 0x06000000, 0, &res);
+  check(res.released == 1 && res.rec[0].seq == 0x8064, "and its exchange is released", NULL);
+
+  // a sync that arrives while the other slot is outstanding never gets a delay_req
+  feed(&as, VP_MSG_SYNC, 0x8065, t1, 0, 0, &res);
+  vp_asm_dreq_sent(&as);
+  feed(&as, VP_MSG_SYNC, 0x8066, t1, 0, 0, &res);
+  feed(&as, VP_MSG_FOLLOW_UP, 0x8066, t1, 0x06000000, 0, &res);
+  check(vp_asm_timeout(&as, VP_TIMEOUT_FUP1, 0, 0, &res) && res.discarded == 1 &&
+            !(res.evt & (1u << VP_EVT_FUP_TIMEOUT)) && !as.slot[1].busy,
+        "age timeout discards a slot with dreq none, without the follow_up event", NULL);
+  feed(&as, VP_MSG_FOLLOW_UP, 0x8065, t1, 0x06000000, 0, &res);
+  check(!vp_asm_timeout(&as, VP_TIMEOUT_FUP0, 0, 0, &res) && as.slot[0].busy,
+        "a slot with t1 and its delay_req sent has no age timeout", NULL);
 }
 
 int main(void)
@@ -1014,9 +1506,13 @@ int main(void)
   test_osc();
   test_servo_arith();
   test_servo_fsm();
+  test_servo_rules();
+  test_servo_master();
   test_codec();
   test_cal();
   test_asm();
+  test_tod();
+  test_master_queue();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }

@@ -51,6 +51,30 @@ int vp_ts_compare(vp_ts_t a, vp_ts_t b);
 void vp_ts_pack(vp_ts_t ts, uint32_t words[3]);
 vp_ts_t vp_ts_unpack(const uint32_t words[3]);
 
+// time of day: increment, steps and sets, PPS due instants
+
+typedef struct {
+  uint64_t next_sec;
+  uint64_t second;
+  int period_en;
+  uint32_t period;
+  int due_valid;
+  uint32_t due_ns;
+} vp_pps_t;
+
+int64_t vp_tod_inc(int32_t trim, int32_t peer_trim, int peer_valid, int role_master);
+vp_ts_t vp_tod_advance(vp_ts_t ts, int64_t inc);
+int64_t vp_tod_clamp_sub(int64_t sub);
+vp_ts_t vp_tod_step(vp_ts_t ts, int64_t inc, int64_t step_sec, int64_t step_sub);
+vp_ts_t vp_tod_set(uint64_t sec, uint32_t ns);
+vp_ts_t vp_tod_ext_stamp(vp_ts_t capture);
+void vp_pps_init(vp_pps_t *pps);
+// called with the time of every cycle and the period settings of the cycle
+// before, and returns 1 when a due instant fires in that cycle
+int vp_pps_check(vp_pps_t *pps, vp_ts_t ts, int period_en, uint32_t period);
+// called with the new time, in the cycle that shows it, instead of vp_pps_check
+void vp_pps_stepped(vp_pps_t *pps, vp_ts_t ts);
+
 // messages and drop reasons of vp_ptp_defs.vh
 
 #define VP_ETHERTYPE_PTP 0x88F7
@@ -392,6 +416,49 @@ int vp_asm_tx_stamp(vp_asm_t *as, vp_ts_t ts, uint8_t step_epoch, uint8_t link_e
 int vp_asm_timeout(vp_asm_t *as, int which, uint8_t tod_step_epoch, uint8_t cur_link_epoch,
                    vp_asm_result_t *res);
 
+// master Delay_Req queue
+
+#define VP_DRESP_QUEUE 2
+
+typedef struct {
+  vp_ts_t t4;
+  uint8_t epoch;
+  int coarse;
+  uint16_t seq;
+  int64_t correction;
+  uint64_t clock_id;
+  uint16_t port;
+} vp_dresp_t;
+
+typedef struct {
+  int enable;
+  int link_up;
+  int slave_known;
+  uint64_t slave_clock_id;
+  uint16_t slave_port;
+  int tlv_sent;
+  uint8_t tlv_epoch;
+  uint8_t offset;
+  int count;
+  vp_dresp_t entry[VP_DRESP_QUEUE];
+} vp_master_t;
+
+uint8_t vp_master_epoch(uint8_t tod_step_epoch, uint8_t link_epoch, uint8_t offset);
+void vp_master_init(vp_master_t *m);
+void vp_master_set_enable(vp_master_t *m, int enable);
+// the master epoch offset that a ref reset leaves, kept across disable
+void vp_master_set_offset(vp_master_t *m, uint8_t offset);
+void vp_master_set_link(vp_master_t *m, int link_up);
+// checks 7 to 12 of a Delay_Req whose checks 1 to 6 gave rx->verdict
+int vp_master_receive(vp_master_t *m, const vp_rx_t *rx);
+void vp_master_tlv_chosen(vp_master_t *m, uint8_t epoch);
+int vp_master_resp_eligible(const vp_master_t *m, uint8_t epoch);
+// the Delay_Resp of the queue head, or 0 when the queue is empty
+int vp_master_resp(const vp_master_t *m, const vp_codec_cfg_t *cfg, uint8_t log_interval,
+                   vp_msg_t *msg);
+// the last word of the head's Delay_Resp was accepted
+void vp_master_resp_sent(vp_master_t *m);
+
 // oscillator control
 
 enum { VP_DAC_LOC = 0, VP_DAC_HLP = 1 };
@@ -413,6 +480,7 @@ typedef struct {
 typedef struct {
   vp_osc_dac_t dac[2];
   uint32_t avg;
+  int seed;
 } vp_osc_t;
 
 void vp_osc_reset(vp_osc_t *osc, uint16_t loc_nominal, uint16_t hlp_nominal);
@@ -421,6 +489,8 @@ uint16_t vp_osc_limit(uint16_t request, uint16_t last, uint16_t min,
 uint16_t vp_osc_load(vp_osc_t *osc, const vp_osc_cfg_t *cfg, int dac,
                      uint16_t request, int track);
 uint16_t vp_osc_hold_avg(const vp_osc_t *osc);
+// srv_track seen low, so the next tracked local load seeds the average
+void vp_osc_track(vp_osc_t *osc, int track);
 
 // servo states of vp_servo_defs.vh
 
@@ -455,6 +525,10 @@ enum {
 #define VP_FREQ_HOLD 8
 #define VP_EXT_LOST_BEATS 32
 #define VP_UPDATE_CYCLES 256
+#define VP_EXT_PHASE_STEP 25
+#define VP_EXT_LOCK_ALLOWANCE 24
+#define VP_PATTERN_BITS 25
+#define VP_PATTERN_LEAD_NS 416
 
 typedef struct {
   int enable;
@@ -480,7 +554,7 @@ typedef struct {
 } vp_servo_cfg_t;
 
 // what one update sees: the sample, the levels at its start, the
-// calibration result it consumes and the osc feedback
+// calibration result and external PPS capture it consumes, the osc feedback
 typedef struct {
   uint32_t ref_tag;
   uint32_t ref_period;
@@ -511,6 +585,13 @@ typedef struct {
   int setpoint_valid;
   vp_ts_t tod;
 
+  // external PPS capture: ext_pps_ts, then the pattern of the next
+  // ext10_valid with the time of day in the cycle of that pulse
+  int pps_valid;
+  vp_ts_t pps_ts;
+  uint32_t pps_pattern;
+  vp_ts_t pps_tod;
+
   uint16_t loc_last;
   uint16_t hlp_last;
   int loc_lim_hi;
@@ -520,9 +601,24 @@ typedef struct {
   uint16_t hold_avg;
 } vp_servo_in_t;
 
+// levels seen by the at-once rules in a cycle in which no update runs
+typedef struct {
+  int dmtd_up;
+  int restart;
+  int link_up;
+  uint32_t link_epoch;
+  int master_valid;
+  int step_ack;
+  uint16_t hold_avg;
+} vp_servo_lv_t;
+
+// loc_req is the request of the update's last cycle, once_req the request of
+// an at-once holdover entry (in the cycle after the update, for an update)
 typedef struct {
   int loc_req;
   uint16_t loc_code;
+  int once_req;
+  uint16_t once_code;
   int hlp_req;
   uint16_t hlp_code;
   int step_req;
@@ -547,6 +643,15 @@ typedef struct {
 } vp_step_t;
 
 typedef struct {
+  int matches;
+  int slot;
+  int64_t gap;
+  int offset;
+  int quarter;
+  int usable;
+} vp_capture_t;
+
+typedef struct {
   int log2;
   int master_en;
   int extref_en;
@@ -567,8 +672,11 @@ typedef struct {
   uint32_t hold_mask;
   uint32_t hold_epoch;
   int slip_count;
-  int slip_window;
+  int slip_updates;
   int ext_missing;
+  uint32_t ext_prev;
+  uint32_t ext_sp;
+  uint32_t ext_pos;
   int32_t phase_err;
 } vp_servo_t;
 
@@ -577,10 +685,12 @@ uint16_t vp_servo_loop(int64_t *integ, int32_t error, uint32_t kp, uint32_t ki,
                        uint16_t nominal, int lim_hi, int lim_lo);
 void vp_servo_step_of(int64_t offset_sec, int64_t offset_sub, int large,
                       uint32_t cycle_phase, vp_step_t *step);
+void vp_servo_capture(vp_ts_t pps_ts, uint32_t pattern, vp_ts_t pattern_tod,
+                      vp_capture_t *cap);
+void vp_servo_ext_step_of(vp_ts_t pps_ts, vp_step_t *step);
 void vp_servo_init(vp_servo_t *srv, int log2, int master_en, int extref_en);
-void vp_servo_force(vp_servo_t *srv, const vp_servo_cfg_t *cfg, int dmtd_up,
-                    int restart, uint32_t *evt);
-void vp_servo_step_ack(vp_servo_t *srv);
+void vp_servo_cycle(vp_servo_t *srv, const vp_servo_cfg_t *cfg, const vp_servo_lv_t *lv,
+                    vp_servo_out_t *out);
 void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
                      const vp_servo_in_t *in, vp_servo_out_t *out);
 

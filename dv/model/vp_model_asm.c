@@ -96,6 +96,11 @@ static void accept_sync(vp_asm_t *as, const vp_rx_t *rx, vp_asm_result_t *res)
   as->sync_valid = 1;
   as->sync_seq = rx->msg.seq;
   as->restart_count = 0;
+
+  // ids far past the last release would otherwise never release again
+  if (as->released_valid && !vp_seq_newer(rx->msg.seq, as->released_seq)) {
+    as->released_valid = 0;
+  }
 }
 
 static int sync_checks(vp_asm_t *as, const vp_rx_t *rx, vp_asm_result_t *res)
@@ -363,14 +368,131 @@ int vp_asm_timeout(vp_asm_t *as, int which, uint8_t tod_step_epoch, uint8_t cur_
       break;
 
     default:
+      // age timeout: no Follow_Up, or a slot that never gets its Delay_Req
       slot = &as->slot[which == VP_TIMEOUT_FUP1];
-      if (slot->busy && !slot->t1_ok) {
+      if (slot->busy && (!slot->t1_ok || slot->dreq == VP_DREQ_NONE)) {
+        if (!slot->t1_ok) {
+          res->evt |= 1u << VP_EVT_FUP_TIMEOUT;
+        }
         discard(slot, res);
-        res->evt |= 1u << VP_EVT_FUP_TIMEOUT;
         applied = 1;
       }
       break;
   }
   evaluate_releases(as, tod_step_epoch, cur_link_epoch, res);
   return applied;
+}
+
+// master: Delay_Req queue and Delay_Resp contents
+
+uint8_t vp_master_epoch(uint8_t tod_step_epoch, uint8_t link_epoch, uint8_t offset)
+{
+  return (uint8_t)(tod_step_epoch + link_epoch + offset);
+}
+
+void vp_master_init(vp_master_t *m)
+{
+  memset(m, 0, sizeof(*m));
+  m->enable = 1;
+  m->link_up = 1;
+}
+
+void vp_master_set_enable(vp_master_t *m, int enable)
+{
+  uint8_t offset = m->offset;
+
+  if (!enable) {
+    vp_master_init(m);
+    m->offset = offset;
+  }
+  m->enable = enable;
+}
+
+void vp_master_set_offset(vp_master_t *m, uint8_t offset) { m->offset = offset; }
+
+void vp_master_set_link(vp_master_t *m, int link_up)
+{
+  // the slave is forgotten, queued entries stay with the epoch of their t4
+  if (!link_up) {
+    m->slave_known = 0;
+  }
+  m->link_up = link_up;
+}
+
+int vp_master_receive(vp_master_t *m, const vp_rx_t *rx)
+{
+  const vp_msg_t *msg = &rx->msg;
+  vp_dresp_t *entry;
+
+  if (rx->verdict != VP_ACCEPT) {
+    return rx->verdict;
+  }
+  if (!rx->has_ts) {
+    return VP_DROP_TS_MISMATCH;
+  }
+  if (m->slave_known && (msg->clock_id != m->slave_clock_id || msg->port != m->slave_port)) {
+    return VP_DROP_SOURCE;
+  }
+  if (rx->step_epoch != rx->tod_step_epoch || rx->link_epoch != rx->cur_link_epoch) {
+    return VP_DROP_EPOCH;
+  }
+  if (m->count >= VP_DRESP_QUEUE) {
+    return VP_DROP_QUEUE_FULL;
+  }
+
+  if (!m->slave_known && m->link_up) {
+    m->slave_known = 1;
+    m->slave_clock_id = msg->clock_id;
+    m->slave_port = msg->port;
+  }
+  entry = &m->entry[m->count++];
+  entry->t4 = rx->ts;
+  entry->epoch = vp_master_epoch(rx->step_epoch, rx->link_epoch, m->offset);
+  entry->coarse = rx->coarse;
+  entry->seq = msg->seq;
+  entry->correction = msg->correction;
+  entry->clock_id = msg->clock_id;
+  entry->port = msg->port;
+  return VP_ACCEPT;
+}
+
+void vp_master_tlv_chosen(vp_master_t *m, uint8_t epoch)
+{
+  m->tlv_sent = 1;
+  m->tlv_epoch = epoch;
+}
+
+int vp_master_resp_eligible(const vp_master_t *m, uint8_t epoch)
+{
+  return m->count > 0 && m->link_up && m->tlv_sent && m->tlv_epoch == epoch;
+}
+
+int vp_master_resp(const vp_master_t *m, const vp_codec_cfg_t *cfg, uint8_t log_interval,
+                   vp_msg_t *msg)
+{
+  const vp_dresp_t *entry = &m->entry[0];
+
+  if (m->count == 0) {
+    return 0;
+  }
+  vp_msg_init(msg, VP_MSG_DELAY_RESP, cfg);
+  msg->seq = entry->seq;
+  msg->log_interval = log_interval;
+  msg->correction = entry->correction - (int64_t)entry->t4.frac;
+  msg->type_specific = ((uint32_t)entry->epoch << 24) | ((uint32_t)(entry->coarse & 1) << 16);
+  msg->ts_sec = entry->t4.sec;
+  msg->ts_ns = entry->t4.ns;
+  msg->target_clock_id = entry->clock_id;
+  msg->target_port = entry->port;
+  return 1;
+}
+
+void vp_master_resp_sent(vp_master_t *m)
+{
+  if (m->count == 0) {
+    return;
+  }
+  m->entry[0] = m->entry[1];
+  memset(&m->entry[1], 0, sizeof(m->entry[1]));
+  m->count--;
 }

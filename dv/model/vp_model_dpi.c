@@ -22,6 +22,8 @@ typedef struct {
   vp_msg_t msg;
   vp_asm_t assembler;
   vp_asm_result_t result;
+  vp_master_t master;
+  vp_pps_t pps;
 } vpm_instance_t;
 
 static vpm_instance_t instances[VPM_INSTANCES];
@@ -100,20 +102,39 @@ void vpm_servo_config(int id, int enable, int role_master, int extref, int hlp_k
   cfg->hlp_nominal = (uint16_t)hlp_nominal;
 }
 
-int vpm_servo_force(int id, int dmtd_up, int restart)
+int vpm_servo_cycle(int id, int dmtd_up, int restart, int link_up, int link_epoch,
+                    int master_valid, int step_ack, int hold_avg, int *once_req, int *once_code)
 {
   vpm_instance_t *inst = instance(id);
-  uint32_t evt = 0;
+  vp_servo_lv_t lv;
+  vp_servo_out_t out;
 
-  vp_servo_force(&inst->servo, &inst->servo_cfg, dmtd_up, restart, &evt);
-  return (int)evt;
+  lv.dmtd_up = dmtd_up;
+  lv.restart = restart;
+  lv.link_up = link_up;
+  lv.link_epoch = (uint32_t)link_epoch;
+  lv.master_valid = master_valid;
+  lv.step_ack = step_ack;
+  lv.hold_avg = (uint16_t)hold_avg;
+  vp_servo_cycle(&inst->servo, &inst->servo_cfg, &lv, &out);
+  *once_req = out.once_req;
+  *once_code = out.once_code;
+  return (int)out.evt;
 }
-
-void vpm_servo_step_ack(int id) { vp_servo_step_ack(&instance(id)->servo); }
 
 int vpm_servo_state(int id) { return instance(id)->servo.state; }
 
 int vpm_servo_hlp_state(int id) { return instance(id)->servo.hlp_state; }
+
+// bit 0 helper locked, 1 locked, 2 track, 3 holdover
+int vpm_servo_flags(int id)
+{
+  const vp_servo_t *srv = &instance(id)->servo;
+
+  return (srv->hlp_state == VP_HLP_LOCKED) | (srv->locked << 1) |
+         ((srv->state == VP_SRV_TRACK && srv->locked) << 2) |
+         ((srv->state == VP_SRV_HOLDOVER) << 3);
+}
 
 void vpm_servo_update(int id, int ref_tag, int ref_period, int ref_slip, int rx_ok, int rx_phase,
                       int rx_period, int rx_slip, int ext_ok, int ext_phase, int ext_period,
@@ -121,9 +142,11 @@ void vpm_servo_update(int id, int ref_tag, int ref_period, int ref_slip, int rx_
                       int link_epoch, int master_valid, int cal_valid, long long offset_sec,
                       long long offset_sub, int offset_large, int cycle_phase,
                       const svBitVecVal *cal_t2, int setpoint, int setpoint_valid,
-                      const svBitVecVal *tod, int loc_last, int hlp_last, int loc_lim_hi,
-                      int loc_lim_lo, int hlp_lim_hi, int hlp_lim_lo, int hold_avg, int *loc_req,
-                      int *loc_code, int *hlp_req, int *hlp_code, int *step_req,
+                      const svBitVecVal *tod, int pps_valid, const svBitVecVal *pps_ts,
+                      int pps_pattern, const svBitVecVal *pps_tod, int loc_last, int hlp_last,
+                      int loc_lim_hi, int loc_lim_lo, int hlp_lim_hi, int hlp_lim_lo,
+                      int hold_avg, int *loc_req, int *loc_code, int *once_req, int *once_code,
+                      int *hlp_req, int *hlp_code, int *step_req,
                       long long *step_sec, long long *step_sub, int *phase_ran, int *phase_err,
                       int *evt, int *state, int *hlp_state, int *locked, int *hlp_locked,
                       int *track, int *holdover)
@@ -159,6 +182,10 @@ void vpm_servo_update(int id, int ref_tag, int ref_period, int ref_slip, int rx_
   in.setpoint = (uint32_t)setpoint;
   in.setpoint_valid = setpoint_valid;
   in.tod = ts_in(tod);
+  in.pps_valid = pps_valid;
+  in.pps_ts = ts_in(pps_ts);
+  in.pps_pattern = (uint32_t)pps_pattern & ((1u << VP_PATTERN_BITS) - 1);
+  in.pps_tod = ts_in(pps_tod);
   in.loc_last = (uint16_t)loc_last;
   in.hlp_last = (uint16_t)hlp_last;
   in.loc_lim_hi = loc_lim_hi;
@@ -171,6 +198,8 @@ void vpm_servo_update(int id, int ref_tag, int ref_period, int ref_slip, int rx_
 
   *loc_req = out.loc_req;
   *loc_code = out.loc_code;
+  *once_req = out.once_req;
+  *once_code = out.once_code;
   *hlp_req = out.hlp_req;
   *hlp_code = out.hlp_code;
   *step_req = out.step_req;
@@ -219,6 +248,8 @@ int vpm_osc_load(int id, int dac, int request, int track, int *lim_hi, int *lim_
 }
 
 int vpm_osc_hold_avg(int id) { return vp_osc_hold_avg(&instance(id)->osc); }
+
+void vpm_osc_track(int id, int track) { vp_osc_track(&instance(id)->osc, track); }
 
 int vpm_osc_last(int id, int dac) { return instance(id)->osc.dac[dac & 1].last; }
 
@@ -277,6 +308,36 @@ int vpm_cal_slide(int id, int drx, int slide, int *setpoint)
   changed = vp_cal_slide(&inst->cal, &cfg, (uint32_t)slide & 0x1F);
   *setpoint = (int)inst->cal.setpoint;
   return changed;
+}
+
+// time of day
+
+void vpm_tod_step(const svBitVecVal *ts, long long inc, long long step_sec, long long step_sub,
+                  svBitVecVal *result)
+{
+  ts_out(vp_tod_step(ts_in(ts), inc, step_sec, step_sub), result);
+}
+
+void vpm_tod_set(long long sec, int ns, svBitVecVal *result)
+{
+  ts_out(vp_tod_set((uint64_t)sec, (uint32_t)ns), result);
+}
+
+long long vpm_tod_inc(int trim, int peer_trim, int peer_valid, int role_master)
+{
+  return vp_tod_inc(trim, peer_trim, peer_valid, role_master);
+}
+
+void vpm_pps_init(int id) { vp_pps_init(&instance(id)->pps); }
+
+int vpm_pps_check(int id, const svBitVecVal *ts, int period_en, int period)
+{
+  return vp_pps_check(&instance(id)->pps, ts_in(ts), period_en, (uint32_t)period);
+}
+
+void vpm_pps_stepped(int id, const svBitVecVal *ts)
+{
+  vp_pps_stepped(&instance(id)->pps, ts_in(ts));
 }
 
 // message codec
@@ -501,6 +562,60 @@ void vpm_asm_record(int id, int index, svBitVecVal *t1, svBitVecVal *t2, svBitVe
   *peer_slide = (int)rec->peer_slide;
   *seq = (int)rec->seq;
 }
+
+// master Delay_Req queue, fed with the last decoded message
+
+void vpm_master_init(int id) { vp_master_init(&instance(id)->master); }
+
+void vpm_master_enable(int id, int enable) { vp_master_set_enable(&instance(id)->master, enable); }
+
+void vpm_master_link(int id, int link_up) { vp_master_set_link(&instance(id)->master, link_up); }
+
+void vpm_master_offset(int id, int offset)
+{
+  vp_master_set_offset(&instance(id)->master, (uint8_t)offset);
+}
+
+int vpm_master_receive(int id, int verdict, int has_ts, const svBitVecVal *ts, int coarse,
+                       int step_epoch, int link_epoch, int tod_step_epoch, int cur_link_epoch)
+{
+  vpm_instance_t *inst = instance(id);
+  vp_rx_t rx;
+
+  memset(&rx, 0, sizeof(rx));
+  rx.verdict = verdict;
+  rx.msg = inst->msg;
+  rx.has_ts = has_ts;
+  rx.ts = ts_in(ts);
+  rx.coarse = coarse;
+  rx.step_epoch = (uint8_t)step_epoch;
+  rx.link_epoch = (uint8_t)link_epoch;
+  rx.tod_step_epoch = (uint8_t)tod_step_epoch;
+  rx.cur_link_epoch = (uint8_t)cur_link_epoch;
+  return vp_master_receive(&inst->master, &rx);
+}
+
+void vpm_master_tlv_chosen(int id, int epoch)
+{
+  vp_master_tlv_chosen(&instance(id)->master, (uint8_t)epoch);
+}
+
+int vpm_master_resp_eligible(int id, int epoch)
+{
+  return vp_master_resp_eligible(&instance(id)->master, (uint8_t)epoch);
+}
+
+int vpm_master_count(int id) { return instance(id)->master.count; }
+
+// leaves the expected Delay_Resp of the queue head in the message buffer
+int vpm_master_resp(int id, int log_interval)
+{
+  vpm_instance_t *inst = instance(id);
+
+  return vp_master_resp(&inst->master, &inst->codec_cfg, (uint8_t)log_interval, &inst->msg);
+}
+
+void vpm_master_resp_sent(int id) { vp_master_resp_sent(&instance(id)->master); }
 
 #ifdef __cplusplus
 }

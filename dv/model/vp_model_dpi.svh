@@ -54,10 +54,14 @@ import "DPI-C" function void vpm_servo_config(
   input int lock_threshold, input int lock_count, input int settle_count,
   input int step_threshold, input int step_count, input int freq_tol, input int hlp_setpoint,
   input int slip_burst, input int slip_window, input int loc_nominal, input int hlp_nominal);
-import "DPI-C" function int vpm_servo_force(input int id, input int dmtd_up, input int restart);
-import "DPI-C" function void vpm_servo_step_ack(input int id);
+import "DPI-C" function int vpm_servo_cycle(input int id, input int dmtd_up, input int restart,
+                                           input int link_up, input int link_epoch,
+                                           input int master_valid, input int step_ack,
+                                           input int hold_avg, output int once_req,
+                                           output int once_code);
 import "DPI-C" function int vpm_servo_state(input int id);
 import "DPI-C" function int vpm_servo_hlp_state(input int id);
+import "DPI-C" function int vpm_servo_flags(input int id);
 import "DPI-C" function void vpm_servo_update(
   input int id, input int ref_tag, input int ref_period, input int ref_slip, input int rx_ok,
   input int rx_phase, input int rx_period, input int rx_slip, input int ext_ok,
@@ -66,9 +70,11 @@ import "DPI-C" function void vpm_servo_update(
   input int master_valid, input int cal_valid, input longint offset_sec,
   input longint offset_sub, input int offset_large, input int cycle_phase,
   input bit [93:0] cal_t2, input int setpoint, input int setpoint_valid, input bit [93:0] tod,
+  input int pps_valid, input bit [93:0] pps_ts, input int pps_pattern, input bit [93:0] pps_tod,
   input int loc_last, input int hlp_last, input int loc_lim_hi, input int loc_lim_lo,
   input int hlp_lim_hi, input int hlp_lim_lo, input int hold_avg, output int loc_req,
-  output int loc_code, output int hlp_req, output int hlp_code, output int step_req,
+  output int loc_code, output int once_req, output int once_code, output int hlp_req,
+  output int hlp_code, output int step_req,
   output longint step_sec, output longint step_sub, output int phase_ran,
   output int phase_err, output int evt, output int state, output int hlp_state,
   output int locked, output int hlp_locked, output int track, output int holdover);
@@ -83,6 +89,7 @@ import "DPI-C" function void vpm_osc_config(input int id, input int loc_min, inp
 import "DPI-C" function int vpm_osc_load(input int id, input int dac, input int request,
                                          input int track, output int lim_hi, output int lim_lo);
 import "DPI-C" function int vpm_osc_hold_avg(input int id);
+import "DPI-C" function void vpm_osc_track(input int id, input int track);
 import "DPI-C" function int vpm_osc_last(input int id, input int dac);
 
 // calibration
@@ -97,6 +104,19 @@ import "DPI-C" function int vpm_cal_record(
   output int cycle_phase, output int setpoint);
 import "DPI-C" function int vpm_cal_slide(input int id, input int drx, input int slide,
                                           output int setpoint);
+
+// time of day
+import "DPI-C" function void vpm_tod_step(input bit [93:0] ts, input longint inc,
+                                          input longint step_sec, input longint step_sub,
+                                          output bit [93:0] result);
+import "DPI-C" function void vpm_tod_set(input longint sec, input int ns,
+                                         output bit [93:0] result);
+import "DPI-C" function longint vpm_tod_inc(input int trim, input int peer_trim,
+                                            input int peer_valid, input int role_master);
+import "DPI-C" function void vpm_pps_init(input int id);
+import "DPI-C" function int vpm_pps_check(input int id, input bit [93:0] ts, input int period_en,
+                                          input int period);
+import "DPI-C" function void vpm_pps_stepped(input int id, input bit [93:0] ts);
 
 // message codec
 import "DPI-C" function void vpm_codec_config(input int id, input longint mac, input int domain,
@@ -132,3 +152,19 @@ import "DPI-C" function void vpm_asm_record(input int id, input int index, outpu
                                             output longint cf_sm, output int peer_dtx,
                                             output int peer_drx, output int peer_slide,
                                             output int seq);
+
+// master Delay_Req queue
+import "DPI-C" function void vpm_master_init(input int id);
+import "DPI-C" function void vpm_master_enable(input int id, input int enable);
+import "DPI-C" function void vpm_master_link(input int id, input int link_up);
+import "DPI-C" function void vpm_master_offset(input int id, input int offset);
+import "DPI-C" function int vpm_master_receive(input int id, input int verdict, input int has_ts,
+                                               input bit [93:0] ts, input int coarse,
+                                               input int step_epoch, input int link_epoch,
+                                               input int tod_step_epoch,
+                                               input int cur_link_epoch);
+import "DPI-C" function void vpm_master_tlv_chosen(input int id, input int epoch);
+import "DPI-C" function int vpm_master_resp_eligible(input int id, input int epoch);
+import "DPI-C" function int vpm_master_count(input int id);
+import "DPI-C" function int vpm_master_resp(input int id, input int log_interval);
+import "DPI-C" function void vpm_master_resp_sent(input int id);

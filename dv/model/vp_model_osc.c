@@ -6,6 +6,14 @@ void vp_osc_reset(vp_osc_t *osc, uint16_t loc_nominal, uint16_t hlp_nominal)
   osc->dac[VP_DAC_LOC].last = loc_nominal;
   osc->dac[VP_DAC_HLP].last = hlp_nominal;
   osc->avg = (uint32_t)loc_nominal << 16;
+  osc->seed = 1;
+}
+
+void vp_osc_track(vp_osc_t *osc, int track)
+{
+  if (!track) {
+    osc->seed = 1;
+  }
 }
 
 uint16_t vp_osc_limit(uint16_t request, uint16_t last, uint16_t min,
@@ -14,12 +22,12 @@ uint16_t vp_osc_limit(uint16_t request, uint16_t last, uint16_t min,
   int32_t code = request;
   int32_t step;
 
-  // clamp
-  if (code > max) {
-    code = max;
-  }
+  // clamp, with MAX winning over a MIN above it
   if (code < min) {
     code = min;
+  }
+  if (code > max) {
+    code = max;
   }
 
   // slew against the last loaded code
@@ -48,12 +56,18 @@ uint16_t vp_osc_load(vp_osc_t *osc, const vp_osc_cfg_t *cfg, int dac,
   state->last = code;
   state->loads++;
 
-  // holdover average, 16 fraction bits
+  // holdover average, 16 fraction bits, seeded by the first load of a track
+  vp_osc_track(osc, track);
   if (dac == VP_DAC_LOC && track) {
     int64_t target = (int64_t)code << 16;
     int64_t delta = target - (int64_t)osc->avg;
 
-    osc->avg = (uint32_t)((int64_t)osc->avg + (delta >> cfg->hold_tau));
+    if (osc->seed) {
+      osc->avg = (uint32_t)target;
+      osc->seed = 0;
+    } else {
+      osc->avg = (uint32_t)((int64_t)osc->avg + (delta >> cfg->hold_tau));
+    }
   }
   return code;
 }

@@ -3,6 +3,7 @@
 #define INTEG_MAX ((1ll << (VP_INTEG_W - 1)) - 1)
 #define INTEG_MIN (-(1ll << (VP_INTEG_W - 1)))
 #define CYCLE_SUB (1ll << VP_CYCLE_SUB_W)
+#define HALF_SEC_SUB (VP_SUB_PER_SEC / 2)
 
 static int64_t sat40(__int128 value)
 {
@@ -83,6 +84,63 @@ void vp_servo_step_of(int64_t offset_sec, int64_t offset_sub, int large,
   step->zero = (step->sec == 0 && step->sub == 0);
 }
 
+void vp_servo_capture(vp_ts_t pps_ts, uint32_t pattern, vp_ts_t pattern_tod,
+                      vp_capture_t *cap)
+{
+  int64_t gap;
+
+  memset(cap, 0, sizeof(*cap));
+
+  // slot of the first rising edge in the window, not comparing the bit that
+  // samples the edge itself
+  for (int slot = 0; slot < VP_PATTERN_BITS; slot++) {
+    int match = 1;
+
+    for (int bit = 0; bit < VP_PATTERN_BITS; bit++) {
+      int phase = (4 * bit - slot + 4 * VP_PATTERN_BITS) % VP_PATTERN_BITS;
+
+      if (phase != 0 && (int)((pattern >> bit) & 1u) != (phase <= 12)) {
+        match = 0;
+        break;
+      }
+    }
+    if (match) {
+      cap->matches++;
+      cap->slot = slot;
+    }
+  }
+
+  // window start minus PPS stamp in whole ns, taken modulo one second
+  gap = (int64_t)pattern_tod.ns - VP_PATTERN_LEAD_NS - (int64_t)pps_ts.ns;
+  gap %= VP_NS_PER_SEC;
+  if (gap >= VP_NS_PER_SEC / 2) {
+    gap -= VP_NS_PER_SEC;
+  } else if (gap < -VP_NS_PER_SEC / 2) {
+    gap += VP_NS_PER_SEC;
+  }
+  cap->gap = gap;
+
+  if (cap->matches != 1 || gap + 500 < 0 || gap + 500 > 1500) {
+    return;
+  }
+  cap->offset = (int)((gap + 500 + 4 * cap->slot) % 100);
+  cap->quarter = ((cap->offset + 2) >> 2) & 3;
+  cap->usable = cap->offset <= 18;
+}
+
+void vp_servo_ext_step_of(vp_ts_t pps_ts, vp_step_t *step)
+{
+  int64_t x = ((int64_t)pps_ts.ns << VP_FRAC_W) + pps_ts.frac + (8ll << VP_FRAC_W);
+
+  if (x >= VP_SUB_PER_SEC) {
+    x -= VP_SUB_PER_SEC;
+  }
+  step->cycles = 0;
+  step->sec = 0;
+  step->sub = x < HALF_SEC_SUB ? -x : VP_SUB_PER_SEC - x;
+  step->zero = step->sub == 0;
+}
+
 static int step_magnitude_at_least(const vp_step_t *step, uint32_t threshold)
 {
   if (step->sec != 0) {
@@ -100,6 +158,24 @@ void vp_servo_init(vp_servo_t *srv, int log2, int master_en, int extref_en)
   srv->hlp_state = VP_HLP_OFF;
   srv->state = VP_SRV_IDLE;
 }
+
+static int is_master(const vp_servo_t *srv, const vp_servo_cfg_t *cfg)
+{
+  return srv->master_en && cfg->role_master;
+}
+
+static int is_ext_state(int state)
+{
+  return state == VP_SRV_EXT_FREQ || state == VP_SRV_EXT_SETTLE || state == VP_SRV_EXT_STEP;
+}
+
+static int is_acquire_state(int state)
+{
+  return state == VP_SRV_FREQ || state == VP_SRV_SETTLE || state == VP_SRV_STEP;
+}
+
+// counts of 0 act as 1
+static int reached(int count, uint32_t length) { return (uint32_t)count >= (length ? length : 1); }
 
 static void set_hlp_state(vp_servo_t *srv, int state, uint32_t *evt)
 {
@@ -126,72 +202,65 @@ static void set_locked(vp_servo_t *srv, int locked, uint32_t *evt)
 
 static void set_state(vp_servo_t *srv, int state, uint32_t *evt)
 {
-  if (state != srv->state) {
-    srv->count = 0;
-    if (state == VP_SRV_HOLDOVER) {
-      *evt |= 1u << VP_SRV_EVT_HOLDOVER;
-    }
-    if (state != VP_SRV_TRACK && state != VP_SRV_RELOCK) {
-      set_locked(srv, 0, evt);
-      srv->slip_count = 0;
-      srv->slip_window = 0;
-      srv->ask_count = 0;
-    }
+  int tracking = state == VP_SRV_TRACK || state == VP_SRV_RELOCK;
+
+  if (state == srv->state) {
+    return;
+  }
+  srv->count = 0;
+  if (state == VP_SRV_HOLDOVER) {
+    *evt |= 1u << VP_SRV_EVT_HOLDOVER;
+  }
+  if (srv->state == VP_SRV_HOLDOVER) {
+    srv->hold_mask = 0;
+  }
+  if (!tracking) {
+    set_locked(srv, 0, evt);
+    srv->ask_count = 0;
+  } else if (srv->state != VP_SRV_TRACK && srv->state != VP_SRV_RELOCK) {
+    // a slip window starts on entry to the pair, and RELOCK to TRACK keeps it
+    srv->slip_count = 0;
+    srv->slip_updates = 0;
   }
   srv->state = state;
 }
 
-void vp_servo_force(vp_servo_t *srv, const vp_servo_cfg_t *cfg, int dmtd_up,
-                    int restart, uint32_t *evt)
-{
-  if (!cfg->enable || restart || !dmtd_up) {
-    set_hlp_state(srv, VP_HLP_OFF, evt);
-  }
-  if (!cfg->enable || restart) {
-    set_state(srv, VP_SRV_IDLE, evt);
-    srv->step_pending = 0;
-  }
-}
-
-void vp_servo_step_ack(vp_servo_t *srv)
-{
-  if (!srv->step_pending) {
-    return;
-  }
-  srv->step_pending = 0;
-  srv->ask_count = 0;
-  if (srv->state == VP_SRV_STEP) {
-    srv->state = VP_SRV_TRACK;
-    srv->count = 0;
-  }
-}
-
-// counts consecutive qualifying updates and reports when the run is long
-// enough; any other counted update restarts the run
+// consecutive qualifying updates, restarted by any other counted update
 static int run_done(int *count, int qualifies, uint32_t length)
 {
   if (!qualifies) {
     *count = 0;
     return 0;
   }
-  if ((uint32_t)*count < 0xFFFFFFFFu) {
+  if (*count < 0x7FFFFFFF) {
     (*count)++;
   }
-  return (uint32_t)*count >= length;
+  return reached(*count, length);
 }
 
-static void lock_detect(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
-                        int32_t error, uint32_t *evt)
+static uint32_t phase_threshold(const vp_servo_t *srv, const vp_servo_cfg_t *cfg)
 {
-  int inside = abs64(error) <= cfg->lock_threshold;
+  // the ext phase moves in steps of 25, so its lock level needs the allowance
+  if (is_master(srv, cfg) &&
+      (srv->state == VP_SRV_EXT_SETTLE || srv->state == VP_SRV_EXT_STEP ||
+       srv->state == VP_SRV_TRACK)) {
+    return (uint32_t)cfg->lock_threshold + VP_EXT_LOCK_ALLOWANCE;
+  }
+  return cfg->lock_threshold;
+}
 
-  if (inside != srv->locked) {
-    srv->lock_count++;
-    if ((uint32_t)srv->lock_count >= cfg->lock_count) {
-      set_locked(srv, inside, evt);
-    }
-  } else {
+static void lock_detect(vp_servo_t *srv, const vp_servo_cfg_t *cfg, int32_t error,
+                        int entering_holdover, uint32_t *evt)
+{
+  int inside = abs64(error) <= phase_threshold(srv, cfg);
+
+  if (inside == srv->locked) {
     srv->lock_count = 0;
+    return;
+  }
+  srv->lock_count++;
+  if (reached(srv->lock_count, cfg->lock_count) && !(inside && entering_holdover)) {
+    set_locked(srv, inside, evt);
   }
 }
 
@@ -245,45 +314,37 @@ static void helper_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
   }
 }
 
-static void request_local(vp_servo_t *srv, vp_servo_out_t *out, uint16_t code)
+static uint16_t run_local(vp_servo_t *srv, const vp_servo_in_t *in, vp_servo_out_t *out,
+                          int32_t error, uint32_t kp, uint32_t ki, uint16_t nominal)
 {
+  uint16_t code = vp_servo_loop(&srv->i_loc, error, kp, ki, nominal, in->loc_lim_hi,
+                                in->loc_lim_lo);
+
   out->loc_req = 1;
   out->loc_code = code;
   srv->loc_request = code;
+  return code;
 }
 
-static int32_t main_phase_error(const vp_servo_t *srv, const vp_servo_in_t *in)
+static void run_phase(vp_servo_t *srv, const vp_servo_cfg_t *cfg, const vp_servo_in_t *in,
+                      vp_servo_out_t *out, int32_t error)
 {
-  return wrap_bits((int64_t)in->setpoint - (int64_t)in->rx_phase, srv->log2);
-}
-
-static int32_t ext_phase_error(const vp_servo_t *srv, const vp_servo_in_t *in)
-{
-  return wrap_bits(-(int64_t)in->ext_phase, srv->log2 - 2);
-}
-
-static int32_t ext_freq_error(const vp_servo_in_t *in)
-{
-  int64_t scaled = (25 * (int64_t)in->ref_period - 4 * (int64_t)in->ext_period) * 41;
-
-  return (int32_t)(scaled >> 10);
-}
-
-// phase loop with lock detection; returns 1 when the loop ran
-static int phase_loop(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
-                      const vp_servo_in_t *in, vp_servo_out_t *out, int ext,
-                      int32_t *error)
-{
-  if (ext ? !in->ext_ok : !in->rx_ok) {
-    return 0;
-  }
-  *error = ext ? ext_phase_error(srv, in) : main_phase_error(srv, in);
-  request_local(srv, out,
-                vp_servo_loop(&srv->i_loc, *error, cfg->phase_kp, cfg->phase_ki,
-                              cfg->loc_nominal, in->loc_lim_hi, in->loc_lim_lo));
-  srv->phase_err = *error;
+  run_local(srv, in, out, error, cfg->phase_kp, cfg->phase_ki, cfg->loc_nominal);
+  srv->phase_err = error;
   out->phase_ran = 1;
-  return 1;
+}
+
+static void load_integrator(vp_servo_t *srv, const vp_servo_cfg_t *cfg, uint16_t code)
+{
+  srv->i_loc = ((int64_t)code - cfg->loc_nominal) * 65536;
+}
+
+static void raise_step(vp_servo_t *srv, vp_servo_out_t *out, const vp_step_t *step)
+{
+  srv->step_pending = 1;
+  out->step_req = 1;
+  out->step_sec = step->sec;
+  out->step_sub = step->sub;
 }
 
 static void step_rule(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
@@ -304,125 +365,91 @@ static void step_rule(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
     return;
   }
   srv->ask_count++;
-  if ((uint32_t)srv->ask_count >= cfg->step_count) {
-    srv->step_pending = 1;
-    out->step_req = 1;
-    out->step_sec = step.sec;
-    out->step_sub = step.sub;
+  if (reached(srv->ask_count, cfg->step_count)) {
+    raise_step(srv, out, &step);
   }
 }
 
-static void slip_check(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
-                       const vp_servo_in_t *in, uint32_t *evt, uint32_t *causes)
-{
-  int slip = in->rx_slip || in->ref_slip;
-
-  // the window opens at the first slip and closes after SLIP.window updates
-  if (srv->slip_count > 0) {
-    srv->slip_window++;
-    if ((uint32_t)srv->slip_window >= cfg->slip_window) {
-      srv->slip_count = 0;
-      srv->slip_window = 0;
-    }
-  }
-  if (!slip) {
-    return;
-  }
-  *evt |= 1u << VP_SRV_EVT_SLIP;
-  if (srv->slip_count == 0) {
-    srv->slip_window = 0;
-  }
-  srv->slip_count++;
-  if ((uint32_t)srv->slip_count >= cfg->slip_burst) {
-    *causes |= 1u << VP_HOLD_SLIP;
-  }
-}
-
-static void enter_holdover(vp_servo_t *srv, const vp_servo_in_t *in,
-                           uint32_t causes, uint32_t *evt)
-{
-  if ((causes & (1u << VP_HOLD_LINK)) && !(srv->hold_mask & (1u << VP_HOLD_LINK))) {
-    srv->hold_epoch = in->link_epoch;
-  }
-  srv->hold_mask |= causes;
-  set_state(srv, VP_SRV_HOLDOVER, evt);
-}
-
-static uint32_t slave_causes(const vp_servo_in_t *in, int hlp_locked)
+// slip windows of TRACK and RELOCK, giving the slip cause
+static uint32_t slip_check(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
+                           const vp_servo_in_t *in, uint32_t *evt)
 {
   uint32_t causes = 0;
 
-  if (!in->link_up) {
-    causes |= 1u << VP_HOLD_LINK;
+  if (in->rx_slip || in->ref_slip) {
+    *evt |= 1u << VP_SRV_EVT_SLIP;
+    srv->slip_count++;
+    if ((uint32_t)srv->slip_count >= cfg->slip_burst) {
+      causes |= 1u << VP_HOLD_SLIP;
+    }
   }
-  if (!in->master_valid) {
-    causes |= 1u << VP_HOLD_MASTER;
-  }
-  if (!hlp_locked) {
-    causes |= 1u << VP_HOLD_HELPER;
+  srv->slip_updates++;
+  if (reached(srv->slip_updates, cfg->slip_window)) {
+    srv->slip_count = 0;
+    srv->slip_updates = 0;
   }
   return causes;
+}
+
+static void add_causes(vp_servo_t *srv, uint32_t link_epoch, uint32_t causes)
+{
+  if ((causes & (1u << VP_HOLD_LINK)) && !(srv->hold_mask & (1u << VP_HOLD_LINK))) {
+    srv->hold_epoch = link_epoch;
+  }
+  srv->hold_mask |= causes;
 }
 
 static void slave_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
                          const vp_servo_in_t *in, vp_servo_out_t *out,
                          int hlp_locked, uint32_t *evt)
 {
-  int32_t error = 0;
-  int abort = !hlp_locked || !in->link_up || !in->master_valid;
+  int32_t error;
+  uint16_t code;
   uint32_t causes;
   vp_step_t step;
 
   switch (srv->state) {
     case VP_SRV_WAIT_HELPER:
-      if (!abort && in->rx_ok) {
+      if (hlp_locked && in->link_up && in->master_valid && in->rx_ok) {
         set_state(srv, VP_SRV_FREQ, evt);
       }
       break;
 
     case VP_SRV_FREQ:
-      if (in->rx_ok) {
-        error = (int32_t)((int64_t)in->ref_period - (int64_t)in->rx_period);
-        request_local(srv, out,
-                      vp_servo_loop(&srv->i_loc, error, cfg->freq_kp, cfg->freq_ki,
-                                    cfg->loc_nominal, in->loc_lim_hi, in->loc_lim_lo));
-        if (run_done(&srv->count, abs64(error) <= cfg->freq_tol && in->setpoint_valid,
-                     VP_FREQ_HOLD) &&
-            !abort) {
-          srv->i_loc = ((int64_t)srv->loc_request - cfg->loc_nominal) * 65536;
-          set_state(srv, VP_SRV_SETTLE, evt);
-        }
+      if (!in->rx_ok) {
+        break;
       }
-      if (abort) {
-        set_state(srv, VP_SRV_WAIT_HELPER, evt);
+      error = (int32_t)((int64_t)in->ref_period - (int64_t)in->rx_period);
+      code = run_local(srv, in, out, error, cfg->freq_kp, cfg->freq_ki, cfg->loc_nominal);
+      if (run_done(&srv->count, abs64(error) <= cfg->freq_tol && in->setpoint_valid,
+                   VP_FREQ_HOLD)) {
+        load_integrator(srv, cfg, code);
+        set_state(srv, VP_SRV_SETTLE, evt);
       }
       break;
 
     case VP_SRV_SETTLE:
-      if (phase_loop(srv, cfg, in, out, 0, &error) &&
-          run_done(&srv->count, abs64(error) <= cfg->lock_threshold, cfg->settle_count) &&
-          !abort) {
+      if (!in->rx_ok) {
+        break;
+      }
+      error = wrap_bits((int64_t)in->setpoint - (int64_t)in->rx_phase, srv->log2);
+      run_phase(srv, cfg, in, out, error);
+      if (run_done(&srv->count, abs64(error) <= cfg->lock_threshold, cfg->settle_count)) {
         srv->settle_time = in->tod;
         set_state(srv, VP_SRV_STEP, evt);
-      }
-      if (abort) {
-        set_state(srv, VP_SRV_WAIT_HELPER, evt);
       }
       break;
 
     case VP_SRV_STEP:
-      phase_loop(srv, cfg, in, out, 0, &error);
-      if (abort) {
-        srv->step_pending = 0;
-        set_state(srv, VP_SRV_WAIT_HELPER, evt);
-        break;
+      if (in->rx_ok) {
+        error = wrap_bits((int64_t)in->setpoint - (int64_t)in->rx_phase, srv->log2);
+        run_phase(srv, cfg, in, out, error);
       }
       if (srv->step_pending || !in->cal_valid) {
         break;
       }
       if (in->cal_t2.sec < srv->settle_time.sec ||
-          (in->cal_t2.sec == srv->settle_time.sec &&
-           in->cal_t2.ns <= srv->settle_time.ns)) {
+          (in->cal_t2.sec == srv->settle_time.sec && in->cal_t2.ns <= srv->settle_time.ns)) {
         break;
       }
       vp_servo_step_of(in->offset_sec, in->offset_sub, in->offset_large,
@@ -430,38 +457,33 @@ static void slave_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
       if (step.zero) {
         set_state(srv, VP_SRV_TRACK, evt);
       } else {
-        srv->step_pending = 1;
-        out->step_req = 1;
-        out->step_sec = step.sec;
-        out->step_sub = step.sub;
+        raise_step(srv, out, &step);
       }
       break;
 
     case VP_SRV_TRACK:
     case VP_SRV_RELOCK:
-      if (phase_loop(srv, cfg, in, out, 0, &error)) {
-        lock_detect(srv, cfg, error, evt);
+      causes = slip_check(srv, cfg, in, evt);
+      if (in->rx_ok) {
+        error = wrap_bits((int64_t)in->setpoint - (int64_t)in->rx_phase, srv->log2);
+        run_phase(srv, cfg, in, out, error);
+        lock_detect(srv, cfg, error, causes != 0, evt);
       }
       step_rule(srv, cfg, in, out);
-      causes = slave_causes(in, hlp_locked);
-      slip_check(srv, cfg, in, evt, &causes);
       if (causes) {
-        enter_holdover(srv, in, causes, evt);
+        add_causes(srv, in->link_epoch, causes);
+        set_state(srv, VP_SRV_HOLDOVER, evt);
       } else if (srv->state == VP_SRV_RELOCK && srv->locked) {
         set_state(srv, VP_SRV_TRACK, evt);
       }
       break;
 
     case VP_SRV_HOLDOVER:
-      request_local(srv, out, in->hold_avg);
-      srv->i_loc = ((int64_t)in->hold_avg - cfg->loc_nominal) * 65536;
-      causes = slave_causes(in, hlp_locked);
-      if (causes) {
-        enter_holdover(srv, in, causes, evt);
-      } else if (in->rx_avg_valid && in->rx_ok &&
-                 (!(srv->hold_mask & (1u << VP_HOLD_LINK)) ||
-                  in->link_epoch != srv->hold_epoch)) {
-        srv->hold_mask = 0;
+      out->loc_req = 1;
+      out->loc_code = in->hold_avg;
+      load_integrator(srv, cfg, in->hold_avg);
+      if (hlp_locked && in->link_up && in->rx_avg_valid && in->master_valid && in->rx_ok &&
+          (!(srv->hold_mask & (1u << VP_HOLD_LINK)) || in->link_epoch != srv->hold_epoch)) {
         set_state(srv, VP_SRV_RELOCK, evt);
       }
       break;
@@ -471,108 +493,197 @@ static void slave_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
   }
 }
 
+// ext_pos follows the PPS edge and ext_sp ramps to half a cycle
+static int32_t ext_aligned_error(vp_servo_t *srv, const vp_servo_in_t *in)
+{
+  uint32_t n = 1u << srv->log2;
+  uint32_t half = n >> 1;
+  uint32_t mask = n - 1;
+
+  srv->ext_pos =
+      (srv->ext_pos + (uint32_t)wrap_bits((int64_t)in->ext_phase - srv->ext_prev, srv->log2 - 2)) &
+      mask;
+  if (srv->ext_sp != half) {
+    if (((half - srv->ext_sp) & mask) <= half) {
+      srv->ext_sp = (srv->ext_sp + (n >> 6)) & mask;
+    } else {
+      srv->ext_sp = (srv->ext_sp - (n >> 6)) & mask;
+    }
+  }
+  return wrap_bits((int64_t)srv->ext_sp - srv->ext_pos, srv->log2);
+}
+
 static void master_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
                           const vp_servo_in_t *in, vp_servo_out_t *out,
                           int hlp_locked, uint32_t *evt)
 {
-  int32_t error = 0;
-  int ext_lost;
+  uint32_t n = 1u << srv->log2;
+  int32_t error;
+  uint16_t code;
+  vp_capture_t cap;
+  vp_step_t step;
+
+  memset(&cap, 0, sizeof(cap));
+  if (in->pps_valid) {
+    vp_servo_capture(in->pps_ts, in->pps_pattern, in->pps_tod, &cap);
+  }
 
   // ext loss is counted in every state that follows the external reference
-  if (srv->state >= VP_SRV_EXT_FREQ || srv->state == VP_SRV_TRACK) {
+  if (is_ext_state(srv->state) || srv->state == VP_SRV_TRACK) {
     srv->ext_missing = in->ext_ok ? 0 : srv->ext_missing + 1;
   }
-  ext_lost = srv->ext_missing >= VP_EXT_LOST_BEATS;
 
   switch (srv->state) {
     case VP_SRV_WAIT_HELPER:
       // the one request of FREE goes out with the update that enters it
-      if (hlp_locked) {
+      if (!hlp_locked) {
+        break;
+      }
+      if (cfg->extref && srv->extref_en) {
         srv->ext_missing = 0;
-        if (cfg->extref && srv->extref_en) {
-          set_state(srv, VP_SRV_EXT_FREQ, evt);
-        } else {
-          set_state(srv, VP_SRV_FREE, evt);
-          request_local(srv, out, cfg->loc_nominal);
-        }
+        set_state(srv, VP_SRV_EXT_FREQ, evt);
+      } else {
+        set_state(srv, VP_SRV_FREE, evt);
+        out->loc_req = 1;
+        out->loc_code = cfg->loc_nominal;
       }
       break;
 
-    case VP_SRV_FREE:
-      break;
-
     case VP_SRV_EXT_FREQ:
-      if (in->ext_ok) {
-        error = ext_freq_error(in);
-        request_local(srv, out,
-                      vp_servo_loop(&srv->i_loc, error, cfg->freq_kp, cfg->freq_ki,
-                                    cfg->loc_nominal, in->loc_lim_hi, in->loc_lim_lo));
-        if (run_done(&srv->count, abs64(error) <= cfg->freq_tol, VP_FREQ_HOLD)) {
-          srv->i_loc = ((int64_t)srv->loc_request - cfg->loc_nominal) * 65536;
-          set_state(srv, VP_SRV_EXT_SETTLE, evt);
-        }
+      if (!in->ext_ok) {
+        break;
+      }
+      error = (int32_t)(((25 * (int64_t)in->ref_period - 4 * (int64_t)in->ext_period) * 41) >> 10);
+      code = run_local(srv, in, out, error, cfg->freq_kp, cfg->freq_ki, cfg->loc_nominal);
+      if (run_done(&srv->count, abs64(error) <= cfg->freq_tol, VP_FREQ_HOLD)) {
+        load_integrator(srv, cfg, code);
+        set_state(srv, VP_SRV_EXT_SETTLE, evt);
       }
       break;
 
     case VP_SRV_EXT_SETTLE:
-      if (phase_loop(srv, cfg, in, out, 1, &error) &&
-          run_done(&srv->count, abs64(error) <= cfg->lock_threshold, cfg->settle_count)) {
+      if (in->ext_ok) {
+        error = wrap_bits(-(int64_t)in->ext_phase, srv->log2 - 2);
+        run_phase(srv, cfg, in, out, error);
+        run_done(&srv->count, abs64(error) <= phase_threshold(srv, cfg), cfg->settle_count);
+      }
+      if (reached(srv->count, cfg->settle_count) && cap.usable) {
+        srv->ext_sp = (uint32_t)cap.quarter * (n >> 2);
+        srv->ext_pos =
+            (srv->ext_sp + (uint32_t)wrap_bits(in->ext_phase, srv->log2 - 2)) & (n - 1);
         set_state(srv, VP_SRV_EXT_STEP, evt);
       }
       break;
 
     case VP_SRV_EXT_STEP:
-      phase_loop(srv, cfg, in, out, 1, &error);
+      // the update in which ext_sp arrives at N/2 already counts
+      if (in->ext_ok) {
+        error = ext_aligned_error(srv, in);
+        run_phase(srv, cfg, in, out, error);
+        if (srv->ext_sp == n / 2) {
+          run_done(&srv->count, abs64(error) <= phase_threshold(srv, cfg), cfg->settle_count);
+        } else {
+          srv->count = 0;
+        }
+      }
+      if (!srv->step_pending && srv->ext_sp == n / 2 && reached(srv->count, cfg->settle_count) &&
+          cap.usable && cap.quarter == 2) {
+        vp_servo_ext_step_of(in->pps_ts, &step);
+        if (step.zero) {
+          set_state(srv, VP_SRV_TRACK, evt);
+        } else {
+          raise_step(srv, out, &step);
+        }
+      }
       break;
 
     case VP_SRV_TRACK:
-      if (phase_loop(srv, cfg, in, out, 1, &error)) {
-        lock_detect(srv, cfg, error, evt);
+      if (in->ext_ok) {
+        error = ext_aligned_error(srv, in);
+        run_phase(srv, cfg, in, out, error);
+        lock_detect(srv, cfg, error, 0, evt);
       }
       break;
 
     case VP_SRV_HOLDOVER:
-      request_local(srv, out, in->hold_avg);
-      srv->i_loc = ((int64_t)in->hold_avg - cfg->loc_nominal) * 65536;
-      if (run_done(&srv->count, in->ext_ok, VP_FREQ_HOLD)) {
+      out->loc_req = 1;
+      out->loc_code = in->hold_avg;
+      load_integrator(srv, cfg, in->hold_avg);
+      if (!hlp_locked) {
+        srv->count = 0;
+      } else if (in->ext_ok && run_done(&srv->count, 1, VP_FREQ_HOLD)) {
+        srv->ext_missing = 0;
         set_state(srv, VP_SRV_EXT_FREQ, evt);
       }
-      return;
+      break;
 
     default:
       break;
   }
 
-  if (ext_lost && srv->state != VP_SRV_HOLDOVER &&
-      (srv->state >= VP_SRV_EXT_FREQ || srv->state == VP_SRV_TRACK)) {
+  if (in->ext_ok) {
+    srv->ext_prev = in->ext_phase;
+  }
+
+  if (srv->ext_missing >= VP_EXT_LOST_BEATS &&
+      (is_ext_state(srv->state) || srv->state == VP_SRV_TRACK)) {
     *evt |= 1u << VP_SRV_EVT_EXT_LOST;
     srv->ext_missing = 0;
     set_state(srv, VP_SRV_HOLDOVER, evt);
   }
 }
 
-void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
-                     const vp_servo_in_t *in, vp_servo_out_t *out)
+// rules that act at once, in a cycle in which no update runs
+static void at_once(vp_servo_t *srv, const vp_servo_cfg_t *cfg, const vp_servo_lv_t *lv,
+                    vp_servo_out_t *out, uint32_t *evt)
 {
-  int hlp_locked = srv->hlp_state == VP_HLP_LOCKED;
-  int master = srv->master_en && cfg->role_master;
-  uint32_t evt = 0;
+  uint32_t causes = 0;
+  int hlp_locked;
 
-  memset(out, 0, sizeof(*out));
+  if (!cfg->enable || lv->restart || !lv->dmtd_up) {
+    set_hlp_state(srv, VP_HLP_OFF, evt);
+  }
+  hlp_locked = srv->hlp_state == VP_HLP_LOCKED;
 
-  helper_update(srv, cfg, in, out, &evt);
-
-  if (srv->state == VP_SRV_IDLE) {
-    srv->i_loc = ((int64_t)in->loc_last - cfg->loc_nominal) * 65536;
-    if (cfg->enable) {
-      set_state(srv, VP_SRV_WAIT_HELPER, &evt);
+  if (!hlp_locked) {
+    causes |= 1u << VP_HOLD_HELPER;
+  }
+  if (!is_master(srv, cfg)) {
+    if (!lv->link_up) {
+      causes |= 1u << VP_HOLD_LINK;
     }
-  } else if (master) {
-    master_update(srv, cfg, in, out, hlp_locked, &evt);
-  } else {
-    slave_update(srv, cfg, in, out, hlp_locked, &evt);
+    if (!lv->master_valid) {
+      causes |= 1u << VP_HOLD_MASTER;
+    }
   }
 
+  if (!cfg->enable || lv->restart) {
+    set_state(srv, VP_SRV_IDLE, evt);
+  } else if (causes != 0) {
+    if (is_acquire_state(srv->state) || is_ext_state(srv->state)) {
+      set_state(srv, VP_SRV_WAIT_HELPER, evt);
+    } else if (srv->state == VP_SRV_TRACK || srv->state == VP_SRV_RELOCK) {
+      add_causes(srv, lv->link_epoch, causes);
+      set_state(srv, VP_SRV_HOLDOVER, evt);
+      out->once_req = 1;
+      out->once_code = lv->hold_avg;
+    } else if (srv->state == VP_SRV_HOLDOVER) {
+      add_causes(srv, lv->link_epoch, causes);
+    }
+  }
+
+  // the acquire rule above wins over an acknowledge in the same cycle
+  if (lv->step_ack && srv->step_pending) {
+    srv->step_pending = 0;
+    srv->ask_count = 0;
+    if (srv->state == VP_SRV_STEP || srv->state == VP_SRV_EXT_STEP) {
+      set_state(srv, VP_SRV_TRACK, evt);
+    }
+  }
+}
+
+static void report(const vp_servo_t *srv, uint32_t evt, vp_servo_out_t *out)
+{
   out->evt = evt;
   out->state = srv->state;
   out->hlp_state = srv->hlp_state;
@@ -581,4 +692,48 @@ void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
   out->track = srv->state == VP_SRV_TRACK && srv->locked;
   out->holdover = srv->state == VP_SRV_HOLDOVER;
   out->phase_err = srv->phase_err;
+}
+
+void vp_servo_cycle(vp_servo_t *srv, const vp_servo_cfg_t *cfg, const vp_servo_lv_t *lv,
+                    vp_servo_out_t *out)
+{
+  uint32_t evt = 0;
+
+  memset(out, 0, sizeof(*out));
+  at_once(srv, cfg, lv, out, &evt);
+  report(srv, evt, out);
+}
+
+void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
+                     const vp_servo_in_t *in, vp_servo_out_t *out)
+{
+  int hlp_locked = srv->hlp_state == VP_HLP_LOCKED;
+  uint32_t evt = 0;
+  vp_servo_lv_t after;
+
+  memset(out, 0, sizeof(*out));
+
+  helper_update(srv, cfg, in, out, &evt);
+
+  if (srv->state == VP_SRV_IDLE) {
+    load_integrator(srv, cfg, in->loc_last);
+    if (cfg->enable) {
+      set_state(srv, VP_SRV_WAIT_HELPER, &evt);
+    }
+  } else if (is_master(srv, cfg)) {
+    master_update(srv, cfg, in, out, hlp_locked, &evt);
+  } else {
+    slave_update(srv, cfg, in, out, hlp_locked, &evt);
+  }
+
+  // the at-once rules see the update's result in the cycle after it ends
+  memset(&after, 0, sizeof(after));
+  after.dmtd_up = in->dmtd_up;
+  after.link_up = in->link_up;
+  after.link_epoch = in->link_epoch;
+  after.master_valid = in->master_valid;
+  after.hold_avg = in->hold_avg;
+  at_once(srv, cfg, &after, out, &evt);
+
+  report(srv, evt, out);
 }

@@ -123,3 +123,101 @@ vp_ts_t vp_ts_unpack(const uint32_t words[3])
   return vp_ts_make(sec, (uint32_t)(low >> VP_FRAC_W),
                     (uint32_t)(low & 0xFFFF));
 }
+
+// time of day
+
+#define TRIM_LIMIT (1ll << 19)
+
+int64_t vp_tod_inc(int32_t trim, int32_t peer_trim, int peer_valid, int role_master)
+{
+  int64_t sum = trim;
+
+  if (!role_master && peer_valid) {
+    sum += peer_trim;
+  }
+  if (sum > TRIM_LIMIT - 1) {
+    sum = TRIM_LIMIT - 1;
+  } else if (sum < -TRIM_LIMIT) {
+    sum = -TRIM_LIMIT;
+  }
+  return (1ll << VP_CYCLE_SUB_W) + sum;
+}
+
+vp_ts_t vp_tod_advance(vp_ts_t ts, int64_t inc) { return vp_ts_add_step(ts, 0, inc); }
+
+int64_t vp_tod_clamp_sub(int64_t sub)
+{
+  if (sub > VP_SUB_PER_SEC - 1) {
+    return VP_SUB_PER_SEC - 1;
+  }
+  if (sub < -(VP_SUB_PER_SEC - 1)) {
+    return -(VP_SUB_PER_SEC - 1);
+  }
+  return sub;
+}
+
+vp_ts_t vp_tod_step(vp_ts_t ts, int64_t inc, int64_t step_sec, int64_t step_sub)
+{
+  vp_ts_t next = vp_tod_advance(ts, inc);
+
+  int64_t sub = vp_tod_clamp_sub(vp_sext((uint64_t)step_sub, VP_SUB_W));
+
+  return vp_ts_add_step(next, vp_sext((uint64_t)step_sec, VP_SEC_W), sub);
+}
+
+vp_ts_t vp_tod_set(uint64_t sec, uint32_t ns)
+{
+  ns &= (1u << VP_NS_W) - 1;
+  if (ns >= VP_NS_PER_SEC) {
+    ns -= (uint32_t)VP_NS_PER_SEC;
+    sec++;
+  }
+  return vp_ts_make(sec, ns, 0);
+}
+
+vp_ts_t vp_tod_ext_stamp(vp_ts_t capture)
+{
+  return vp_ts_add_step(capture, 0, -(32ll << VP_FRAC_W));
+}
+
+// pps due instants
+
+void vp_pps_init(vp_pps_t *pps)
+{
+  memset(pps, 0, sizeof(*pps));
+  pps->next_sec = 1;
+}
+
+static int pps_period_ok(const vp_pps_t *pps)
+{
+  return pps->period_en && pps->period != 0 && pps->period < VP_NS_PER_SEC;
+}
+
+int vp_pps_check(vp_pps_t *pps, vp_ts_t ts, int period_en, uint32_t period)
+{
+  // a whole second drops any period instant still pending
+  if (ts.sec >= pps->next_sec) {
+    pps->second = pps->next_sec;
+    pps->next_sec++;
+    pps->period_en = period_en;
+    pps->period = period & ((1u << VP_NS_W) - 1);
+    pps->due_valid = pps_period_ok(pps);
+    pps->due_ns = pps->period;
+    return 1;
+  }
+  if (!pps->due_valid) {
+    return 0;
+  }
+  if (ts.sec < pps->second || (ts.sec == pps->second && ts.ns < pps->due_ns)) {
+    return 0;
+  }
+  pps->due_ns += pps->period;
+  pps->due_valid = pps->due_ns < VP_NS_PER_SEC;
+  return 1;
+}
+
+void vp_pps_stepped(vp_pps_t *pps, vp_ts_t ts)
+{
+  pps->due_valid = 0;
+  pps->next_sec = ts.sec + 1;
+}

@@ -1,11 +1,12 @@
 `timescale 1ps / 1fs
 
-module tb_servo;
+module tb_servo_bench #(
+    parameter int LOG2 = 10
+);
 
   `include "vp_model_dpi.svh"
 
   localparam time PERIOD = 16ns;
-  localparam int LOG2 = 10;
   localparam int N = 1 << LOG2;
   localparam int MASTER_EN = 1;
   localparam int EXTREF_EN = 1;
@@ -15,11 +16,18 @@ module tb_servo;
   localparam longint SUB_PER_SEC = 64'd1000000000 << 16;
   localparam int MAX_ERRORS = 20;
 
-  // clock and reset
+  // the helper needs longer to recover from a disturbance at large N
+  localparam int SLOW = (LOG2 >= 12) ? 3 : 1;
+
+  // clock and reset; only the instance whose N was asked for runs
   logic clk = 1'b0;
   logic rst_n;
+  int   log2_arg;
 
-  always #(PERIOD / 2) clk = ~clk;
+  initial begin
+    if (!$value$plusargs("log2=%d", log2_arg)) log2_arg = 10;
+    if (log2_arg == LOG2) forever #(PERIOD / 2) clk = ~clk;
+  end
 
   // configuration
   logic        cfg_enable;
@@ -226,7 +234,20 @@ module tb_servo;
   int          noise;
   int          ref_tag_acc;
   int          rx_phase_acc;
-  int          ext_phase_acc;
+  int          pps_acc;
+  int          tag_jump;
+
+  // external PPS: stamp and pattern pulses, paired into one capture for the
+  // next update
+  int          pps_every;
+  int          pps_far;
+  int          pps_armed;
+  logic [93:0] pps_p_ts;
+  int          cap_pending;
+  logic [93:0] cap_ts;
+  int          cap_pattern;
+  logic [93:0] cap_tod;
+  int          steps_seen;
 
   // notional time offset of the slave and sub-cycle difference
   longint      offset_true;
@@ -302,7 +323,7 @@ module tb_servo;
 
   // model update at the cycle in which the dut takes smp_valid
   task automatic model_update();
-    int loc_req_m, loc_code_m, hlp_req_m, hlp_code_m, step_req_m;
+    int loc_req_m, loc_code_m, once_req_m, once_code_m, hlp_req_m, hlp_code_m, step_req_m;
     longint step_sec_m, step_sub_m;
     int phase_ran_m, phase_err_m, evt_m, state_m, hlp_state_m;
     int locked_m, hlp_locked_m, track_m, holdover_m;
@@ -314,19 +335,25 @@ module tb_servo;
         int'(smp_ext_phase), int'(smp_ext_period), int'(smp_ext_slip), int'(rx_avg_valid),
         int'(ext_avg_valid), int'(dmtd_up), int'(link_up), int'(link_epoch), int'(master_valid),
         cal_pending, cal_p_offset_sec, cal_p_offset_sub, cal_p_large, cal_p_cycle_phase,
-        cal_p_t2, int'(cal_setpoint), int'(cal_setpoint_valid), tod_now(), int'(loc_last),
-        int'(hlp_last), int'(loc_lim_hi), int'(loc_lim_lo), int'(hlp_lim_hi), int'(hlp_lim_lo),
-        int'(hold_avg), loc_req_m, loc_code_m, hlp_req_m, hlp_code_m, step_req_m, step_sec_m,
+        cal_p_t2, int'(cal_setpoint), int'(cal_setpoint_valid), tod_now(), cap_pending, cap_ts,
+        cap_pattern, cap_tod, int'(loc_last), int'(hlp_last), int'(loc_lim_hi), int'(loc_lim_lo),
+        int'(hlp_lim_hi), int'(hlp_lim_lo), int'(hold_avg), loc_req_m, loc_code_m, once_req_m,
+        once_code_m, hlp_req_m, hlp_code_m, step_req_m, step_sec_m,
         step_sub_m, phase_ran_m, phase_err_m, evt_m, state_m, hlp_state_m, locked_m,
         hlp_locked_m, track_m, holdover_m);
     if (verbose)
       $display("update %0d at %0d: link %0d rx_ok %0d master %0d hlp %0d state %0d -> %0d, cal %0d t2 %h off %0d large %0d cp %h tod %h step %0d %0d/%0d",
                updates + 1, cycle, link_up, smp_rx_ok, master_valid, srv_hlp_locked, srv_state, state_m, cal_pending, cal_p_t2, cal_p_offset_sub,
                cal_p_large, cal_p_cycle_phase, tod_now(), step_req_m, step_sec_m, step_sub_m);
+    if (verbose && cap_pending != 0)
+      $display("update %0d: capture %h pattern %h tod %h", updates + 1, cap_ts, cap_pattern,
+               cap_tod);
     cal_pending = 0;
+    cap_pending = 0;
 
     exp_both = loc_req_m != 0 && hlp_req_m != 0;
     if (loc_req_m != 0) exp_loc_q.push_back(loc_code_m);
+    if (once_req_m != 0) exp_loc_q.push_back(once_code_m);
     if (hlp_req_m != 0) exp_hlp_q.push_back(hlp_code_m);
     if (step_req_m != 0) begin
       exp_step_sec_q.push_back(step_sec_m);
@@ -340,12 +367,13 @@ module tb_servo;
     exp_phase_ran = phase_ran_m;
     exp_phase_err = phase_err_m;
     exp_evt = evt_m;
-    state_visits[state_m & 15]++;
+    visit(state_m);
     updates++;
   endtask
 
   // end of an update window: nothing missing, state and events agree
   task automatic check_update();
+    int flags;
     if (exp_loc_q.size() != 0) fail($sformatf("missing local request, expected %h", exp_loc_q[0]));
     if (exp_hlp_q.size() != 0) fail($sformatf("missing helper request, expected %h", exp_hlp_q[0]));
     if (exp_step_sub_q.size() != 0) fail("missing step request");
@@ -354,8 +382,13 @@ module tb_servo;
     exp_step_sec_q.delete();
     exp_step_sub_q.delete();
 
-    // a step acknowledge may have moved the model since the update
+    // an acknowledge or restart may have moved the model since the update
     exp_state = vpm_servo_state(0);
+    flags = vpm_servo_flags(0);
+    exp_hlp_locked = flags & 1;
+    exp_locked = (flags >> 1) & 1;
+    exp_track = (flags >> 2) & 1;
+    exp_holdover = (flags >> 3) & 1;
     if (int'(srv_state) != exp_state)
       fail($sformatf("update %0d: state %0d, model %0d", updates, srv_state, exp_state));
     if (int'(srv_hlp_locked) != exp_hlp_locked)
@@ -380,6 +413,8 @@ module tb_servo;
   endtask
 
   task automatic check_between();
+    if (exp_loc_q.size() != 0) fail($sformatf("missing at-once local request %h", exp_loc_q[0]));
+    exp_loc_q.delete();
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
       if ((evt_count_between[bit_index] != 0) != forced_evt[bit_index])
         fail($sformatf("between updates: event %0d seen %0d times, model %0d", bit_index,
@@ -389,9 +424,16 @@ module tb_servo;
     forced_evt = 0;
   endtask
 
+  function automatic void visit(input int state);
+    state_visits[state&15]++;
+  endfunction
+
   // monitor, model calls and the emulated vp_osc and vp_tod
   always @(posedge clk) begin
     int expected;
+    int once_req_m;
+    int once_code_m;
+    int evt_m;
     longint want_sec;
     longint want_sub;
     int lim_hi;
@@ -408,6 +450,8 @@ module tb_servo;
       exp_step_sub_q.delete();
       upd_pending = 0;
       cal_pending = 0;
+      cap_pending = 0;
+      pps_armed = 0;
       forced_evt = 0;
       exp_both = 0;
       ack_timer = 0;
@@ -418,11 +462,15 @@ module tb_servo;
       end
       vpm_servo_init(0, LOG2, MASTER_EN, EXTREF_EN);
     end else begin
-      // at once: disable, restart and dmtd down
-      if (!cfg_enable || cfg_restart || !dmtd_up) begin
-        model_config();
-        forced_evt |= vpm_servo_force(0, int'(dmtd_up), int'(cfg_restart));
-      end
+      // at-once rules, before an update that starts in this cycle
+      model_config();
+      evt_m = vpm_servo_cycle(0, int'(dmtd_up), int'(cfg_restart), int'(link_up),
+                              int'(link_epoch), int'(master_valid), int'(step_ack),
+                              int'(hold_avg), once_req_m, once_code_m);
+      if (once_req_m != 0) exp_loc_q.push_back(once_code_m);
+      if (upd_pending) exp_evt |= evt_m;
+      else forced_evt |= evt_m;
+      if (evt_m != 0 && verbose) $display("at once [%0d]: events %b", cycle, evt_m[5:0]);
 
       // calibration result, used by the next update only
       if (cal_valid) begin
@@ -432,6 +480,18 @@ module tb_servo;
         cal_p_large = int'(cal_offset_large);
         cal_p_cycle_phase = int'(cal_cycle_phase);
         cal_p_t2 = cal_t2;
+      end
+
+      // a PPS stamp pairs with the next pattern pulse
+      if (ext_pps_valid) begin
+        pps_armed = 1;
+        pps_p_ts = ext_pps_ts;
+      end else if (ext10_valid && pps_armed != 0) begin
+        pps_armed = 0;
+        cap_pending = 1;
+        cap_ts = pps_p_ts;
+        cap_pattern = int'(ext10_pattern);
+        cap_tod = tod_now();
       end
 
       // update window
@@ -448,9 +508,13 @@ module tb_servo;
       end
 
       // requests of the update
+      if (upd_pending && (loc_req || hlp_req) && cycle > upd_cycle + UPDATE_CYCLES + 4)
+        fail("request after the update budget");
+      if (exp_both != 0 && (loc_req || hlp_req)) begin
+        if (loc_req != hlp_req) fail("local and helper requests of one update in different cycles");
+        exp_both = 0;
+      end
       if (loc_req) begin
-        if (!upd_pending || cycle > upd_cycle + UPDATE_CYCLES + 1)
-          fail("local request outside an update window");
         if (exp_loc_q.size() == 0) fail($sformatf("unexpected local request %h", loc_code));
         else begin
           expected = exp_loc_q.pop_front();
@@ -460,8 +524,7 @@ module tb_servo;
         loc_wait = int'(loc_code);
       end
       if (hlp_req) begin
-        if (!upd_pending || cycle > upd_cycle + UPDATE_CYCLES + 1)
-          fail("helper request outside an update window");
+        if (!upd_pending) fail("helper request outside an update window");
         if (exp_hlp_q.size() == 0) fail($sformatf("unexpected helper request %h", hlp_code));
         else begin
           expected = exp_hlp_q.pop_front();
@@ -470,8 +533,6 @@ module tb_servo;
         end
         hlp_wait = int'(hlp_code);
       end
-      if (exp_both != 0 && loc_req != hlp_req)
-        fail("local and helper requests of one update in different cycles");
 
       for (int bit_index = 0; bit_index < 6; bit_index++) begin
         if (srv_evt[bit_index]) begin
@@ -493,6 +554,7 @@ module tb_servo;
                            $signed(step_sub), want_sec, want_sub));
         end
         ack_timer = urand_range(2, 4);
+        steps_seen++;
       end
       // emulated vp_tod: 16 ns per cycle, the step shows with the acknowledge
       tod_sub = (longint'(tod_ns) << 16) + longint'(tod_frac) + (longint'(16) << 16);
@@ -525,9 +587,9 @@ module tb_servo;
           cycle_true = (cycle_true + int'(step_sub[19:0])) & 32'hFFFFF;
         end
       end
-      if (step_ack) vpm_servo_step_ack(0);
 
       // emulated vp_osc: a waiting code loads when the shifter is idle
+      vpm_osc_track(0, int'(srv_track));
       if (loc_busy > 0) loc_busy--;
       if (hlp_busy > 0) hlp_busy--;
       if (loc_wait >= 0 && loc_busy == 0 && !loc_req) begin
@@ -605,12 +667,39 @@ module tb_servo;
     cfg_phase_ki = scaled_gain(16'h0400, 16);
   endtask
 
-  // one beat: a gap with an optional calibration result, then one sample
+  // pattern of 25 samples of the 10 MHz whose rising edge lies at the PPS
+  // edge plus whole periods; the window starts 416 ns before this cycle
+  function automatic logic [24:0] ext_pattern(input logic [93:0] pps_ts, input int edge_sub);
+    logic [93:0] window;
+    longint gap;
+    longint period = longint'(100) << 16;
+    logic [24:0] pattern;
+
+    // tod_now() still shows the cycle before the pulse, hence 400 ns and not 416
+    vpm_ts_add_step(tod_now(), 0, -(longint'(400) << 16), window);
+    gap = vpm_ts_diff(window, pps_ts) - longint'(edge_sub);
+    for (int bit_index = 0; bit_index < 25; bit_index++) begin
+      longint phase = (gap + (longint'(16 * bit_index) << 16)) % period;
+      if (phase < 0) phase += period;
+      pattern[bit_index] = phase < (period / 2);
+    end
+    return pattern;
+  endfunction
+
+  // one beat: a gap with an optional calibration result and external PPS
+  // capture, then one sample
   task automatic beat(input int cal_every, input int rx_on, input int ext_on, input int slip);
     int gap = next_gap_zero ? 0 : urand_range(MIN_GAP, 1200);
+    int early = ($urandom % 4) == 0;
     int cal_at = (cal_every > 0 && gap > 0 && ($urandom % cal_every) == 0) ?
-        urand_range(CHECK_DELAY + 2, gap - 2) : -1;
+        urand_range(early ? 2 : CHECK_DELAY + 2, gap - 2) : -1;
     int second_cal = ($urandom % 8) == 0;
+    int pps_at = (pps_every > 0 && gap > CHECK_DELAY + 200 && ($urandom % pps_every) == 0) ?
+        urand_range(early ? 2 : CHECK_DELAY + 4, gap - 130) : -1;
+    int pattern_at = pps_at + ((pps_far != 0 && ($urandom % 8) == 0) ? 110 : urand_range(2, 60));
+    int stray_at = (pps_at > 0 && ($urandom % 2) == 0) ?
+        (($urandom % 2) == 0 ? pps_at - 1 : pattern_at + 1 + int'($urandom % 8)) : -1;
+    int edge_sub = int'((longint'(pps_acc & (N - 1)) << 20) >> LOG2);
     int f_hlp;
     int f_loc;
     int jitter;
@@ -620,8 +709,25 @@ module tb_servo;
       cal_valid <= 1'b0;
       cal_setpoint_upd <= 1'b0;
       smp_valid <= 1'b0;
+      ext_pps_valid <= 1'b0;
+      ext10_valid <= 1'b0;
       if (k == cal_at || (second_cal && cal_at > 0 && k == cal_at - 1)) begin
         send_cal();
+      end
+
+      // the stamp is the ref edge before the PPS edge, 64 ns before the pulse
+      if (k == pps_at) begin
+        logic [93:0] stamp;
+        vpm_ts_add_step(tod_now(), 0, -(longint'(64) << 16), stamp);
+        ext_pps_valid <= 1'b1;
+        ext_pps_ts <= stamp;
+      end
+      if (k == pattern_at && pps_at >= 0) begin
+        ext10_valid <= 1'b1;
+        ext10_pattern <= ext_pattern(ext_pps_ts, edge_sub);
+      end else if (k == stray_at) begin
+        ext10_valid <= 1'b1;
+        ext10_pattern <= 25'($urandom);
       end
     end
 
@@ -630,25 +736,50 @@ module tb_servo;
     f_loc = (int'(loc_last) - loc_center) / plant_gain;
     jitter = (noise > 0) ? urand_range(-noise, noise) : 0;
     smp_ref_period <= 24'(N + f_hlp + jitter);
-    ref_tag_acc = ref_tag_acc + N + f_hlp + jitter;
+    ref_tag_acc = ref_tag_acc + N + f_hlp + jitter + tag_jump;
+    tag_jump = 0;
     smp_ref_tag <= 24'(ref_tag_acc);
     smp_rx_period <= 24'(N + f_loc - jitter);
     rx_phase_acc = rx_phase_acc + f_loc - f_hlp + ((noise > 0) ? urand_range(-noise, noise) : 0);
     smp_rx_phase <= LOG2'(rx_phase_acc);
     smp_rx_ok <= rx_on[0];
-    ext_phase_acc = ext_phase_acc + (f_loc - f_hlp) / 4;
+
+    // the ext phase and period hold their values in a sample without ext_ok
+    pps_acc = pps_acc + f_loc - f_hlp + ((noise > 0) ? urand_range(-noise, noise) : 0);
     smp_ext_ok <= ext_on[0];
-    smp_ext_phase <= LOG2'(ext_phase_acc & (N / 4 - 1));
-    smp_ext_period <= 24'(25 * (N + f_hlp + f_loc) / 4);
+    if (ext_on != 0) begin
+      smp_ext_phase <= LOG2'(pps_acc & (N / 4 - 1));
+      smp_ext_period <= 24'(25 * (N + f_hlp + f_loc) / 4);
+    end
     smp_rx_slip <= slip[0];
     smp_ref_slip <= slip[1];
     smp_ext_slip <= 1'b0;
     smp_valid <= 1'b1;
     cal_valid <= 1'b0;
     cal_setpoint_upd <= 1'b0;
+    ext_pps_valid <= 1'b0;
+    ext10_valid <= 1'b0;
     next_gap_zero = 0;
     @(posedge clk);
     smp_valid <= 1'b0;
+  endtask
+
+  // master beats with the external reference present most of the time
+  task automatic ext_beats(input int count, input int ext_percent);
+    for (int i = 0; i < count; i++)
+      beat(0, 0, (urand_range(0, 99) < ext_percent) ? 1 : 0, 0);
+  endtask
+
+  task automatic ext_beats_until(input int state, input int bound, input int ext_percent);
+    int i = 0;
+    while (int'(srv_state) != state && i < bound) begin
+      ext_beats(1, ext_percent);
+      i++;
+    end
+  endtask
+
+  task automatic require(input int condition, input string what);
+    if (condition == 0) fail($sformatf("run did not reach its goal: %s", what));
   endtask
 
   // lets the last update window close before an asynchronous change
@@ -704,6 +835,27 @@ module tb_servo;
     rx_avg_valid <= 1'b1;
   endtask
 
+  // a ref tag jump of half a beat throws the helper out of LOCKED inside an
+  // update, and one of an eighth may take it back to PHASE
+  task automatic helper_jump(input int cal_every, input int ext_on);
+    tag_jump = (($urandom % 2) == 0) ? N / 2 : N / 8;
+    beat(cal_every, link_up ? 1 : 0, ext_on, 0);
+  endtask
+
+  task automatic dmtd_drop(input int cycles);
+    close_window();
+    dmtd_up <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    dmtd_up <= 1'b1;
+  endtask
+
+  task automatic restart_pulse();
+    close_window();
+    cfg_restart <= 1'b1;
+    @(posedge clk);
+    cfg_restart <= 1'b0;
+  endtask
+
   task automatic reset_dut(input int cycles);
     close_window();
     rst_n <= 1'b0;
@@ -725,7 +877,13 @@ module tb_servo;
     hlp_center = 16'h8000 + urand_range(-16'h0100, 16'h0100);
     ref_tag_acc = urand_range(0, N - 1);
     rx_phase_acc = urand_range(0, N - 1);
-    ext_phase_acc = urand_range(0, N - 1);
+    pps_acc = urand_range(0, N - 1);
+    tag_jump = 0;
+    pps_every = 0;
+    pps_far = 0;
+    pps_armed = 0;
+    cap_pending = 0;
+    steps_seen = 0;
     offset_true = longint'(urand_range(-1000000, 1000000)) * 1000 + longint'(urand_range(0, 65535));
     cycle_true = urand_range(0, 20'hFFFFF);
     offset_sec_true = 0;
@@ -831,6 +989,7 @@ module tb_servo;
         beats(80, 4);
         link_loss(2);
         beats(60, 4);
+        require(state_visits[6] > 0 && state_visits[7] > 0, "holdover and relock");
       end
       "holdover_master": begin
         beats_until(5, 600, 4);
@@ -859,7 +1018,26 @@ module tb_servo;
         for (int i = 0; i < 6; i++) beat(4, 1, 0, 1);
         beats(80, 4);
       end
+      "slip_window": begin
+        cfg_slip_burst = 8'd2;
+        cfg_slip_window = 16'(urand_range(3, 8));
+        beats_until(5, 600, 4);
+        for (int i = 0; i < 400; i++) begin
+          if (i % 100 == 50) link_loss(urand_range(1, 4));
+          else beat(4, 1, 0, (urand_range(0, 5) == 0) ? urand_range(1, 3) : 0);
+        end
+        require(state_visits[6] > 4 && state_visits[7] > 0, "slip holdovers and relock");
+      end
       "restart": begin
+        beats_until(5, 600, 4);
+        beats(5, 4);
+
+        // a restart that arrives while an update runs acts after it
+        beat(4, 1, 0, 0);
+        repeat (urand_range(1, 60)) @(posedge clk);
+        cfg_restart <= 1'b1;
+        @(posedge clk);
+        cfg_restart <= 1'b0;
         beats_until(3, 600, 4);
         beats(5, 4);
         close_window();
@@ -896,9 +1074,43 @@ module tb_servo;
         for (int i = 0; i < 60; i++) beat(0, 0, 0, 0);
         for (int i = 0; i < 40; i++) beat(0, 0, 1, 0);
       end
+      "master_random": begin
+        cfg_role_master = 1'b1;
+        cfg_extref = 1'b1;
+        pps_every = 2;
+        pps_far = 1;
+        for (int i = 0; i < 900; i++) begin
+          int pick;
+          pick = urand_range(0, 600 * SLOW - 1);
+          if (pick < 3) ext_beats(urand_range(28, 40), 0);
+          else if (pick < 6) helper_jump(0, 1);
+          else if (pick < 8) dmtd_drop(urand_range(1, 400));
+          else if (pick < 9) restart_pulse();
+          else ext_beats(1, 85);
+        end
+        require(state_visits[11] > 0 && state_visits[5] > 0 && state_visits[6] > 0,
+                "alignment, track and holdover");
+      end
+      "master_align": begin
+        cfg_role_master = 1'b1;
+        cfg_extref = 1'b1;
+        pps_every = 2;
+        pps_far = 1;
+        ext_beats_until(5, 900, 90);
+        require(state_visits[11] > 0 && int'(srv_state) == 5, "first alignment");
+        ext_beats(60, 90);
+        require(int'(srv_locked), "lock on the external reference");
+        ext_beats(40, 0);
+        require(int'(srv_holdover), "holdover on ext loss");
+        ext_beats_until(5, 900, 90);
+        require(int'(srv_state) == 5, "second alignment");
+        ext_beats(30, 90);
+        require(steps_seen > 0, "a step to the external PPS");
+      end
       "random": begin
-        for (int i = 0; i < 400; i++) begin
-          int pick = urand_range(0, 99);
+        for (int i = 0; i < 700; i++) begin
+          int pick;
+          pick = urand_range(0, 300 * SLOW - 1);
           if (pick < 2) link_loss(urand_range(1, 8));
           else if (pick < 3) begin
             close_window();
@@ -908,6 +1120,8 @@ module tb_servo;
             master_valid <= 1'b1;
           end else if (pick < 5) beat(4, 1, 0, urand_range(1, 3));
           else if (pick < 6) offset_true += longint'(urand_range(-100, 100)) << 20;
+          else if (pick < 7) helper_jump(3, 0);
+          else if (pick < 8) dmtd_drop(urand_range(1, 400));
           else beat(3, link_up ? 1 : 0, 0, 0);
         end
       end
@@ -924,5 +1138,13 @@ module tb_servo;
     $display("PASS %s seed %0d", test_name, seed);
     $finish;
   end
+
+endmodule
+
+module tb_servo;
+
+  // one build covers both ends of the LOG2 range; +log2 picks the instance
+  tb_servo_bench #(.LOG2(10)) u_n10 ();
+  tb_servo_bench #(.LOG2(14)) u_n14 ();
 
 endmodule
