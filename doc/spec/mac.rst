@@ -256,11 +256,15 @@ rx reset alone, mid-frame   Within three ref cycles the FIFO goes inactive on th
                             ``link_up_o`` falls, and a frame already started on ``rx_*``
                             is closed by an end word with data 0x0000, ``rx_last_one_o`` low
                             and status PHY error. No partial frame ends with status good.
-frame right after rx reset  The write side becomes active a few cycles after the reset
-                            ends, once the handshake is done. A frame whose SFD is found
-                            before then is dropped whole, with no word and no timestamp.
-                            Later frames are delivered, numbered from 0. A frame is never
-                            delivered in part.
+frame right after rx reset  The write side becomes active once the handshake is done. With
+                            ``rst_rx_n_i`` low for five ref cycles or more and the ref side
+                            out of reset, the first SFD accepted is one whose word is
+                            launched at the sixth rx edge after the edge at which
+                            ``rst_rx_n_i`` rises, or later. A frame whose SFD word is
+                            launched before then is dropped whole, with no word and no
+                            timestamp. A shorter reset can delay the first accepted SFD
+                            further. Later frames are delivered, numbered from 0. A frame is
+                            never delivered in part.
 ref reset alone             Every ref output returns to its reset value (link down, epoch
                             0). The rx side drops the frame in progress and every frame
                             until the handshake is done. The link then rises with epoch 1

@@ -35,6 +35,7 @@ module tb_mac;
     int status;
     bit droppable;
     bit overflow_ok;
+    bit absent;
   } rx_frame_t;
 
   typedef struct {
@@ -265,6 +266,7 @@ module tb_mac;
   bit expect_coarse = 1'b0;
   bit check_stamps = 1'b1;
   bit mark_droppable = 1'b0;
+  bit mark_absent = 1'b0;
   bit overflow_ok = 1'b0;
   int next_id = 0;
   bit prev_empty = 1'b0;
@@ -287,7 +289,7 @@ module tb_mac;
     pcs_rx_dv   <= {o[1].dv, o[0].dv};
     pcs_rx_er   <= {o[1].er, o[0].er};
     for (int k = 0; k < 2; k++) begin
-      if (o[k].sfd_id >= 0) begin
+      if (o[k].sfd_id >= 0 && !sent_frames[o[k].sfd_id].absent) begin
         rx_stamp_t s;
         s.id = o[k].sfd_id;
         s.truth = truth_at($realtime) + longint'(8 * (k + 1)) * UNITS_NS;
@@ -338,6 +340,7 @@ module tb_mac;
     f.status = expected_status(n, fcs_bad, er_at >= -1);
     f.droppable = mark_droppable;
     f.overflow_ok = overflow_ok;
+    f.absent = mark_absent;
     f.data.delete();
     if (n > 4) begin
       for (int k = 0; k < n - 4; k++) f.data.push_back(octets[k]);
@@ -345,7 +348,7 @@ module tb_mac;
       f.data.push_back(8'h00);
     end
     sent_frames[f.id] = f;
-    exp_frames.push_back(f);
+    if (!f.absent) exp_frames.push_back(f);
 
     // after an empty frame the minimum gap could put two sfds in adjacent cycles
     if (prev_empty && gap < 3) gap = 3;
@@ -1045,6 +1048,61 @@ module tb_mac;
     check(frames_checked >= 21, $sformatf("%0d frames after the rx reset", frames_checked));
   endtask
 
+  // a frame whose sfd word is launched k rx edges after the edge at which the
+  // synchronized rx reset rises. before the sixth edge the fifo is inactive
+  // and the frame must leave no word and no stamp. the short reset lasts 5.5
+  // ref cycles up to that edge.
+  task automatic test_rx_reset_first();
+    int offsets[$] = '{0, 1, 2, 5, 6, 7};
+    int epoch;
+    int checked;
+    int lead;
+    string what;
+    set_phase(9000.0);
+    for (int short_reset = 0; short_reset < 2; short_reset++) begin
+      foreach (offsets[i]) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          epoch = int'(link_epoch);
+          if (short_reset != 0) begin
+            @(negedge clk_rx);
+            rst_rx_raw_n = 1'b0;
+            repeat (4) @(negedge clk_rx);
+          end else begin
+            rst_rx_raw_n = 1'b0;
+            wait_link(1'b0, 10);
+            repeat (20) @(posedge clk_ref);
+            @(negedge clk_rx);
+          end
+
+          // the synchronizer output rises at the second rx edge after the
+          // release, which launches the second pair queued here
+          rst_rx_raw_n = 1'b1;
+          checked = frames_checked;
+          lead = 2 + 2 * offsets[i] + lane;
+          mark_absent = offsets[i] < 6;
+          queue_frame(90, lead - (lead > 7 ? 7 : lead), lead > 7 ? 7 : lead, 0, -2, 1);
+          mark_absent = 1'b0;
+          @(posedge clk_rx);
+          #1;
+          check(!rst_rx_n, "rx reset released an edge early");
+          @(posedge clk_rx);
+          #1;
+          check(rst_rx_n, "rx reset not released at the expected edge");
+
+          wait_link(1'b1, 100);
+          check(int'(link_epoch) == epoch + 1, "epoch after the rx reset");
+          wait_rx_idle(40);
+          for (int k = 0; k < 4; k++) begin
+            queue_frame(64 + $urandom % 100, 1, 1 + $urandom % 7, 0, -2, 1);
+          end
+          drain(100);
+          what = $sformatf("sfd %0d edges after the release, lane %0d", offsets[i], lane);
+          check(frames_checked - checked == (offsets[i] < 6 ? 4 : 5), {what, ": frame count"});
+        end
+      end
+    end
+  endtask
+
   task automatic test_ref_reset();
     byte unsigned data[$];
     int checked;
@@ -1087,15 +1145,16 @@ module tb_mac;
     $display("tb_mac: test %s seed %0d", test_name, seed);
     bring_up();
     case (test_name)
-      "rx_random":   test_rx_random();
-      "rx_phase":    test_rx_phase();
-      "rx_rollover": test_rx_rollover();
-      "rx_overflow": test_rx_overflow();
-      "tx_all":      test_tx_all();
-      "tx_abort":    test_tx_abort();
-      "link":        test_link();
-      "rx_reset":    test_rx_reset();
-      "ref_reset":   test_ref_reset();
+      "rx_random":      test_rx_random();
+      "rx_phase":       test_rx_phase();
+      "rx_rollover":    test_rx_rollover();
+      "rx_overflow":    test_rx_overflow();
+      "tx_all":         test_tx_all();
+      "tx_abort":       test_tx_abort();
+      "link":           test_link();
+      "rx_reset":       test_rx_reset();
+      "ref_reset":      test_ref_reset();
+      "rx_reset_first": test_rx_reset_first();
       default: begin
         $error("unknown test %s", test_name);
         errors++;

@@ -675,6 +675,33 @@ module tb_tod;
     pps_period_en = 1'b0;
   endtask
 
+  // period pulses, then a set made inside a pulse. every time here sits on
+  // the 16 ns grid, so each rise must show its due instant exactly.
+  task automatic test_pps_set();
+    longint rises[$];
+    longint due;
+    pps_width = 32'd100;
+    pps_period = 30'd16_000;
+    pps_period_en = 1'b1;
+    cycles(2);
+    do_set(7, 999_980_000);
+    for (int c = 0; c < 5300; c++) begin
+      @(negedge clk);
+      if (pps_evt) rises.push_back(longint'(tod_sec) * NS_PER_SEC + longint'(tod_ns));
+    end
+    do_set(11, 999_991_008);
+    for (int c = 0; c < 2700; c++) begin
+      @(negedge clk);
+      if (pps_evt) rises.push_back(longint'(tod_sec) * NS_PER_SEC + longint'(tod_ns));
+    end
+    pps_period_en = 1'b0;
+    expect_count("rises", rises.size(), 8, 8);
+    foreach (rises[i]) begin
+      due = i < 5 ? 8 * NS_PER_SEC + 16_000 * i : 12 * NS_PER_SEC + 16_000 * (i - 5);
+      if (rises[i] != due) fail($sformatf("rise %0d at %0d ns, due at %0d ns", i, rises[i], due));
+    end
+  endtask
+
   task automatic test_ext_pps();
     do_set(400, 999_999_000);
     for (int k = 0; k < 6; k++) begin
@@ -752,6 +779,7 @@ module tb_tod;
     if (test == "pps" || test == "all") test_pps_seconds();
     if (test == "period" || test == "all") test_pps_period();
     if (test == "restart" || test == "all") test_restart();
+    if (test == "pps_set" || test == "all") test_pps_set();
     if (test == "ext" || test == "all") begin
       test_ext_pps();
       test_ext10(3300);
