@@ -3,6 +3,7 @@ module vp_ptp #(
 ) (
     input wire clk_ref_i,
     input wire rst_ref_n_i,
+    input wire rst_por_n_i,
 
     // configuration
     input wire        cfg_enable_i,
@@ -210,6 +211,7 @@ module vp_ptp #(
       vp_ptp_master u_master (
           .clk_ref_i              (clk_ref_i),
           .rst_ref_n_i            (rst_ref_n_i),
+          .rst_por_n_i            (rst_por_n_i),
           .active_i               (master_active),
           .cfg_sync_interval_i    (cfg_sync_interval_i),
           .cfg_announce_interval_i(cfg_announce_interval_i),
@@ -282,6 +284,7 @@ module vp_ptp #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_master = &{
         1'b0,
+        rst_por_n_i,
         cfg_sync_interval_i,
         cfg_announce_interval_i,
         cfg_signal_interval_i,

@@ -1,6 +1,7 @@
 module vp_ptp_master (
     input wire clk_ref_i,
     input wire rst_ref_n_i,
+    input wire rst_por_n_i,
 
     input wire        active_i,
     input wire [31:0] cfg_sync_interval_i,
@@ -65,9 +66,62 @@ module vp_ptp_master (
 
   localparam integer QUEUE_DEPTH = 2;
   localparam integer COUNT_W = 2;
+  localparam integer EPOCH_DELAY = 3;
 
-  wire [7:0] master_epoch = tod_step_epoch_i + link_epoch_i;
+  // master epoch, kept across a ref reset
+  reg ref_up_r;
+  wire ref_up_sync;
+  reg [7:0] epoch_offset_r;
+  reg [7:0] epoch_delay_r[0:EPOCH_DELAY-1];
+  reg [7:0] epoch_kept_r;
+  reg epoch_kept_valid_r;
+
+  wire [7:0] local_epoch = tod_step_epoch_i + link_epoch_i;
+  wire [7:0] master_epoch = local_epoch + epoch_offset_r;
   assign master_epoch_o = master_epoch;
+
+  always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
+    if (!rst_ref_n_i) begin
+      ref_up_r <= 1'b0;
+    end else begin
+      ref_up_r <= 1'b1;
+    end
+  end
+
+  vp_sync2 u_ref_up (
+      .clk_i  (clk_ref_i),
+      .rst_n_i(rst_por_n_i),
+      .data_i (ref_up_r),
+      .data_o (ref_up_sync)
+  );
+
+  // The delay line is one stage longer than the synchronizer on ref_up. A ref
+  // reset asserted near a clock edge can then neither half-write the kept
+  // epoch nor give it a value sampled after the reset began.
+  integer d;
+
+  always @(posedge clk_ref_i or negedge rst_por_n_i) begin
+    if (!rst_por_n_i) begin
+      for (d = 0; d < EPOCH_DELAY; d = d + 1) begin
+        epoch_delay_r[d] <= 8'd0;
+      end
+      epoch_kept_r <= 8'd0;
+      epoch_kept_valid_r <= 1'b0;
+      epoch_offset_r <= 8'd0;
+    end else begin
+      epoch_delay_r[0] <= master_epoch;
+      for (d = 1; d < EPOCH_DELAY; d = d + 1) begin
+        epoch_delay_r[d] <= epoch_delay_r[d-1];
+      end
+      if (ref_up_sync) begin
+        epoch_kept_r <= epoch_delay_r[EPOCH_DELAY-1];
+        epoch_kept_valid_r <= 1'b1;
+      end
+      if (!ref_up_r && epoch_kept_valid_r) begin
+        epoch_offset_r <= epoch_kept_r + 8'd1 - local_epoch;
+      end
+    end
+  end
 
   // interval timers
   reg [31:0] sync_count_r;
@@ -168,7 +222,7 @@ module vp_ptp_master (
       end else if (tx_ts_valid_i && (tx_ts_tag_i == VP_TXTAG_SYNC)) begin
         fu_pending_r <= 1'b1;
         fu_seq_o <= sync_sent_seq_r;
-        fu_epoch_o <= tx_ts_step_epoch_i + link_epoch_i;
+        fu_epoch_o <= tx_ts_step_epoch_i + link_epoch_i + epoch_offset_r;
         t1_r <= tx_ts_i;
       end else if (fu_start_i) begin
         fu_pending_r <= 1'b0;
@@ -276,7 +330,7 @@ module vp_ptp_master (
   assign dresp_sec_o = q_sec_r[head_r];
   assign dresp_ns_o = q_ns_r[head_r];
   assign dresp_cf_o = q_cf_r[head_r];
-  assign dresp_epoch_o = q_epoch_r[head_r];
+  assign dresp_epoch_o = q_epoch_r[head_r] + epoch_offset_r;
   assign dresp_coarse_o = q_coarse_r[head_r];
   assign dresp_port_o = q_port_r[head_r];
 

@@ -162,7 +162,7 @@ module vp_ptp_slave (
   wire [SLOTS-1:0] sent_open;
   wire [SLOTS-1:0] outstanding;
   wire [SLOTS-1:0] complete;
-  wire [SLOTS-1:0] fu_expired;
+  wire [SLOTS-1:0] age_expired;
   wire [SLOTS-1:0] fu_match;
 
   genvar g;
@@ -172,8 +172,9 @@ module vp_ptp_slave (
       assign sent_open[g] = busy_r[g] && (dq_r[g] == DQ_SENT) && !t4_ok_r[g];
       assign outstanding[g] = want[g] || sent_open[g];
       assign complete[g] = busy_r[g] && t1_ok_r[g] && t3_ok_r[g] && t4_ok_r[g];
-      assign fu_expired[g] = busy_r[g] && !t1_ok_r[g] && (cfg_fup_timeout_i != 32'd0) &&
-          (fu_age_r[g] >= cfg_fup_timeout_i);
+      // a slot without a delay_req can never complete and ages out like one without t1
+      assign age_expired[g] = busy_r[g] && (!t1_ok_r[g] || (dq_r[g] == DQ_NONE)) &&
+          (cfg_fup_timeout_i != 32'd0) && (fu_age_r[g] >= cfg_fup_timeout_i);
       assign fu_match[g] = busy_r[g] && (seq_r[g] == frm_seq_i);
     end
   endgenerate
@@ -198,6 +199,7 @@ module vp_ptp_slave (
 
   wire sync_dup = last_sync_ok_r && (frm_seq_i == last_sync_r);
   wire sync_old = last_sync_ok_r && !newer(frm_seq_i, last_sync_r);
+  wire sync_past_release = !newer(frm_seq_i, last_rel_r);
   wire run_next = (run_count_r != 2'd0) && newer(frm_seq_i, run_seq_r);
   wire [1:0] run_count_d = run_next ? run_count_r + 2'd1 : 2'd1;
   wire restart_hit = run_count_d == RUN_RESTART[1:0];
@@ -260,21 +262,26 @@ module vp_ptp_slave (
   wire alloc_evict = &busy_now;
   wire alloc_want = !outstanding[!alloc_slot] || cmt_restart;
 
-  // one event per cycle, the commit first
-  wire ev_start = dreq_start_i && !frm_done_i;
-  wire ev_stamp = !frm_done_i && !ev_start && hold_valid_r;
-  wire after_stamp = !frm_done_i && !ev_start && !hold_valid_r;
+  // transmit stamp of a delay_req
+  wire stamp_arrives = active_i && tx_ts_valid_i && (tx_ts_tag_i == VP_TXTAG_DELAY_REQ);
+
+  // one event per cycle: commit, held stamp, delay_req, timeouts, release
+  // The delay_req choice also waits for a stamp arriving now. A stamp is then
+  // always applied or dropped before the next request, never taken as its t3.
+  wire ev_stamp = !frm_done_i && hold_valid_r;
+  wire ev_start = dreq_start_i;
+  wire timer_turn = !frm_done_i && !hold_valid_r && !dreq_start_i;
 
   wire ann_expired = master_valid_o && (cfg_announce_timeout_i != 32'd0) &&
       (ann_age_r >= cfg_announce_timeout_i);
   wire dr_expired = sent_open[out_slot] && (cfg_dresp_timeout_i != 32'd0) &&
       (dreq_age_r >= cfg_dresp_timeout_i);
 
-  wire ev_ann_to = after_stamp && ann_expired;
-  wire ev_dr_to = after_stamp && !ann_expired && dr_expired;
-  wire ev_fu_to = after_stamp && !ann_expired && !dr_expired && (|fu_expired);
-  wire fu_to_slot = !fu_expired[0];
-  wire ev_release_eval = after_stamp && !ann_expired && !dr_expired && !(|fu_expired) &&
+  wire ev_ann_to = timer_turn && ann_expired;
+  wire ev_dr_to = timer_turn && !ann_expired && dr_expired;
+  wire ev_age_to = timer_turn && !ann_expired && !dr_expired && (|age_expired);
+  wire age_slot = !age_expired[0];
+  wire ev_release_eval = timer_turn && !ann_expired && !dr_expired && !(|age_expired) &&
       (|complete);
 
   wire stamp_fits = sent_open[out_slot] && !t3_ok_r[out_slot];
@@ -295,7 +302,7 @@ module vp_ptp_slave (
   wire ev_reject = ev_release_eval && !rel_pass;
   wire overtaken = busy_r[other_slot] && !newer(seq_r[other_slot], seq_r[rel_slot]);
 
-  assign dreq_req_o = active_i && (|want) && !frm_done_i;
+  assign dreq_req_o = active_i && (|want) && !frm_done_i && !hold_valid_r && !stamp_arrives;
 
   // slot writes
   reg [SLOTS-1:0] slot_clear;
@@ -333,8 +340,8 @@ module vp_ptp_slave (
     if (ev_dr_to) begin
       slot_clear[out_slot] = 1'b1;
     end
-    if (ev_fu_to) begin
-      slot_clear[fu_to_slot] = 1'b1;
+    if (ev_age_to) begin
+      slot_clear[age_slot] = 1'b1;
     end
     if (ev_reject || ev_release) begin
       slot_clear[rel_slot] = 1'b1;
@@ -427,9 +434,6 @@ module vp_ptp_slave (
     end
   end
 
-  // transmit stamp of a delay_req
-  wire stamp_arrives = active_i && tx_ts_valid_i && (tx_ts_tag_i == VP_TXTAG_DELAY_REQ);
-
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
       hold_valid_r <= 1'b0;
@@ -479,9 +483,16 @@ module vp_ptp_slave (
         run_count_r <= run_count_d;
         run_seq_r   <= frm_seq_i;
       end
+
       if (cmt_restart) begin
         last_rel_ok_r <= 1'b0;
       end
+
+      // forget a release that accepted ids have left half the id space behind
+      if (cmt_sync && sync_past_release) begin
+        last_rel_ok_r <= 1'b0;
+      end
+
       if (ev_start) begin
         dreq_age_r <= 32'd1;
       end
@@ -557,10 +568,10 @@ module vp_ptp_slave (
     evt_o[EVT_RESTART] = cmt_restart;
     evt_o[EVT_ANN_TIMEOUT] = ev_ann_to;
     evt_o[EVT_DR_TIMEOUT] = ev_dr_to;
-    evt_o[EVT_FU_TIMEOUT] = ev_fu_to;
+    evt_o[EVT_FU_TIMEOUT] = ev_age_to && !t1_ok_r[age_slot];
     evt_o[EVT_RELEASE] = ev_release;
     evt_o[EVT_COARSE] = ev_reject && rel_epoch_ok && rel_master_ok && rel_coarse;
-    evt_o[EVT_DISCARD] = (cmt_sync && alloc_evict) || ev_dr_to || ev_fu_to || ev_reject ||
+    evt_o[EVT_DISCARD] = (cmt_sync && alloc_evict) || ev_dr_to || ev_age_to || ev_reject ||
         (ev_release && overtaken);
   end
 

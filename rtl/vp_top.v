@@ -452,6 +452,7 @@ module vp_top #(
   ) u_ptp (
       .clk_ref_i             (clk_ref_i),
       .rst_ref_n_i           (rst_ref_n),
+      .rst_por_n_i           (rst_por_ref_n),
       .cfg_enable_i          (cfg_enable),
       .cfg_role_master_i     (cfg_role_master),
       .cfg_mac_addr_i        (cfg_mac_addr),

@@ -72,11 +72,12 @@ module vp_ptp_slave_checker (
     input logic        clk_ref_i,
     input logic        rst_ref_n_i,
     input logic        frm_done_i,
+    input logic [15:0] frm_seq_i,
     input logic        ev_start,
     input logic        ev_stamp,
     input logic        ev_ann_to,
     input logic        ev_dr_to,
-    input logic        ev_fu_to,
+    input logic        ev_age_to,
     input logic        ev_release,
     input logic        ev_reject,
     input logic [ 1:0] outstanding,
@@ -90,9 +91,14 @@ module vp_ptp_slave_checker (
     input logic [15:0] rel_seq,
     input logic        cmt_found,
     input logic        cmt_restart,
+    input logic        cmt_sync,
     input logic        active_i,
     input logic        hold_valid_r,
-    input logic        stamp_arrives
+    input logic        stamp_arrives,
+    input logic        want_slot,
+    input logic [ 1:0] slot_clear,
+    input logic [ 1:0] slot_fill,
+    input logic [ 1:0] slot_t3
 );
 
   default clocking cb @(posedge clk_ref_i);
@@ -105,7 +111,7 @@ module vp_ptp_slave_checker (
 
   a_one_event :
   assert property ($onehot0(
-      {frm_done_i, ev_start, ev_stamp, ev_ann_to, ev_dr_to, ev_fu_to, ev_release || ev_reject}
+      {frm_done_i, ev_start, ev_stamp, ev_ann_to, ev_dr_to, ev_age_to, ev_release || ev_reject}
   ))
   else $error("two assembler writers in one cycle");
 
@@ -119,23 +125,66 @@ module vp_ptp_slave_checker (
   assert property (hold_valid_r && !ev_stamp |-> !stamp_arrives)
   else $error("transmit stamp overwrote a held one");
 
-  // release order: sequenceIds increase until the master changes or restarts
+  a_stamp_before_request :
+  assert property (ev_start |-> !hold_valid_r && !stamp_arrives)
+  else $error("Delay_Req chosen while a transmit stamp was pending");
+
+  // ghost owner of the request in flight and of the held stamp, stale once
+  // its slot is freed or filled again
+  logic flight_valid;
+  logic flight_live;
+  logic flight_slot;
+  logic held_live;
+  logic held_slot;
+  always_ff @(posedge clk_ref_i or negedge rst_ref_n_i) begin
+    if (!rst_ref_n_i) begin
+      flight_valid <= 1'b0;
+      flight_live <= 1'b0;
+      flight_slot <= 1'b0;
+      held_live <= 1'b0;
+      held_slot <= 1'b0;
+    end else begin
+      if (slot_clear[flight_slot] || slot_fill[flight_slot]) flight_live <= 1'b0;
+      if (slot_clear[held_slot] || slot_fill[held_slot]) held_live <= 1'b0;
+      if (ev_start) begin
+        flight_valid <= 1'b1;
+        flight_live  <= 1'b1;
+        flight_slot  <= want_slot;
+      end else if (stamp_arrives) begin
+        flight_valid <= 1'b0;
+        held_live <= flight_valid && flight_live &&
+            !(slot_clear[flight_slot] || slot_fill[flight_slot]);
+        held_slot <= flight_slot;
+      end
+    end
+  end
+
+  a_t3_owner :
+  assert property (|slot_t3 |-> held_live && slot_t3[held_slot])
+  else $error("t3 taken from another Delay_Req");
+
+  // release order: sequenceIds increase until the master changes or restarts,
+  // or until an accepted Sync is no longer newer than the last release
   logic        seq_valid;
   logic [15:0] seq_last;
+  logic [15:0] seq_distance;
+  logic [15:0] sync_distance;
+  assign seq_distance  = rel_seq - seq_last;
+  assign sync_distance = frm_seq_i - seq_last;
+
   always_ff @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
       seq_valid <= 1'b0;
       seq_last  <= 16'd0;
     end else if (cmt_found || cmt_restart || ev_ann_to || !active_i) begin
       seq_valid <= 1'b0;
+    end else if (cmt_sync && (sync_distance == 16'd0 || sync_distance[15])) begin
+      seq_valid <= 1'b0;
     end else if (ev_release) begin
       seq_valid <= 1'b1;
       seq_last  <= rel_seq;
     end
   end
-
-  logic [15:0] seq_distance;
-  assign seq_distance = rel_seq - seq_last;
 
   a_release_order :
   assert property (ev_release && seq_valid |-> seq_distance != 16'd0 && !seq_distance[15])
@@ -165,11 +214,12 @@ bind vp_ptp_slave vp_ptp_slave_checker u_slave_checker (
     .clk_ref_i    (clk_ref_i),
     .rst_ref_n_i  (rst_ref_n_i),
     .frm_done_i   (frm_done_i),
+    .frm_seq_i    (frm_seq_i),
     .ev_start     (ev_start),
     .ev_stamp     (ev_stamp),
     .ev_ann_to    (ev_ann_to),
     .ev_dr_to     (ev_dr_to),
-    .ev_fu_to     (ev_fu_to),
+    .ev_age_to    (ev_age_to),
     .ev_release   (ev_release),
     .ev_reject    (ev_reject),
     .outstanding  (outstanding),
@@ -183,9 +233,14 @@ bind vp_ptp_slave vp_ptp_slave_checker u_slave_checker (
     .rel_seq      (seq_r[rel_slot]),
     .cmt_found    (cmt_found),
     .cmt_restart  (cmt_restart),
+    .cmt_sync     (cmt_sync),
     .active_i     (active_i),
     .hold_valid_r (hold_valid_r),
-    .stamp_arrives(stamp_arrives)
+    .stamp_arrives(stamp_arrives),
+    .want_slot    (want_slot),
+    .slot_clear   (slot_clear),
+    .slot_fill    (slot_fill),
+    .slot_t3      (slot_t3)
 );
 
 bind vp_ptp_master vp_ptp_master_checker u_master_checker (

@@ -25,6 +25,7 @@ module tb_ptp #(
   bit clk = 0;
   always #(PERIOD / 2) clk = ~clk;
   bit rst_n = 0;
+  bit rst_por_n = 0;
   longint cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -133,6 +134,7 @@ module tb_ptp #(
   ) dut (
       .clk_ref_i              (clk),
       .rst_ref_n_i            (rst_n),
+      .rst_por_n_i            (rst_por_n),
       .cfg_enable_i           (cfg_enable),
       .cfg_role_master_i      (cfg_role_master),
       .cfg_mac_addr_i         (cfg_mac_addr),
@@ -1519,6 +1521,236 @@ module tb_ptp #(
     $display("random: %0d records released, %0d frames accepted", evt_count[1], evt_count[0]);
   endtask
 
+
+  // ------------------------------------------------------------------
+  // cases found by the exchange models
+
+  // far-end slave on the model assembler, fed with every frame the dut sends
+  typedef struct {
+    bit [93:0] t1;
+    bit [93:0] t4;
+  } peer_rec_t;
+  peer_rec_t peer_records[$];
+  int peer_epochs[$];  // master epochs carried by tlv, follow_up and delay_resp
+  int peer_tlv_epoch;
+
+  task automatic peer_take(tx_frame_t t);
+    int verdict, evt, released;
+    verdict = decode(ID_PEER, t.data);
+    if (t.tag == T_SIG) begin
+      peer_tlv_epoch = int'(vpm_msg_get(ID_PEER, VPM_TLV_EPOCH));
+      peer_epochs.push_back(peer_tlv_epoch);
+    end
+    if (t.tag == T_FUP || t.tag == T_DRESP)
+      peer_epochs.push_back(int'(vpm_msg_get(ID_PEER, VPM_TYPE_SPECIFIC) >> 24));
+    void'(vpm_asm_receive(ID_PEER, verdict, 1, tod_now(), 0, 0, 0, 0, 0, evt, released));
+    for (int i = 0; i < released; i++) begin
+      peer_rec_t r;
+      bit [93:0] t2, t3;
+      longint cf_ms, cf_sm;
+      int dtx, drx, slide, seq;
+      vpm_asm_record(ID_PEER, i, r.t1, t2, t3, r.t4, cf_ms, cf_sm, dtx, drx, slide, seq);
+      peer_records.push_back(r);
+    end
+  endtask
+
+  // hand every frame the dut sends to the far-end slave until one with this tag
+  task automatic peer_until(int tag, int limit = 5000);
+    tx_frame_t t;
+    int waited = 0;
+    forever begin
+      while (tx_done.size() > 0) begin
+        t = tx_done.pop_front();
+        peer_take(t);
+        if (t.tag == tag) return;
+      end
+      @(negedge clk);
+      if (++waited > limit) begin
+        fail($sformatf("no frame with tag %0d within %0d cycles", tag, limit));
+        return;
+      end
+    end
+  endtask
+
+  // the far-end slave sends its wanted delay_req, with t3 taken now
+  task automatic peer_dreq();
+    int dseq = vpm_asm_dreq_sent(ID_PEER);
+    int evt, released;
+    if (dseq < 0) begin
+      fail("far-end slave has no delay_req to send");
+      return;
+    end
+    void'(vpm_asm_tx_stamp(ID_PEER, tod_now(), 0, 0, 0, 0, evt, released));
+    send(M_DREQ, dseq);
+  endtask
+
+  // ref reset of the master alone: the step and link epochs restart, the
+  // link comes back with the next link epoch
+  task automatic master_ref_reset(output bit [93:0] when);
+    @(negedge clk);
+    when = tod_now();
+    rst_n = 0;
+    link_up = 0;
+    tod_step_epoch = 0;
+    link_epoch = 0;
+    cycles(3);
+    rst_n = 1;
+    tx_open = 0;
+    stamps_due.delete();
+    tx_done.delete();
+    master_queue = 0;
+    master_known = 0;
+    cycles(30);
+    link_epoch = 1;
+    link_up = 1;
+  endtask
+
+  task automatic test_epoch_reset();
+    bit [93:0] reset_tod;
+    int epochs_before[$];
+    int kept;
+    cfg_sync_interval = 1500;
+    cfg_announce_interval = 400;
+    cfg_signal_interval = 700;
+    tod_step_epoch = 0;
+    link_epoch = 1;
+    enable_role(1);
+    vpm_asm_init(ID_PEER, peer_clock_id, peer_port);
+
+    // one exchange answered, then a second sync with its follow_up
+    peer_until(T_SYNC);
+    peer_until(T_FUP);
+    peer_dreq();
+    peer_until(T_DRESP);
+    check_eq("records before the reset", peer_records.size(), 1);
+    peer_until(T_SYNC);
+    peer_until(T_FUP);
+    epochs_before = peer_epochs;
+    kept = epochs_before[epochs_before.size()-1];
+    foreach (epochs_before[i]) check_eq("epoch before the reset", epochs_before[i], kept);
+    peer_epochs.delete();
+
+    // the master restarts alone, the far-end slave still holds sync, follow_up
+    // and its delay_req, which reaches the master before its first sync
+    master_ref_reset(reset_tod);
+    peer_until(T_SIG);
+    peer_dreq();
+    peer_until(T_DRESP);
+    cycles(50);
+    foreach (peer_records[i]) begin
+      bit t1_before = peer_records[i].t1 < reset_tod;
+      bit t4_before = peer_records[i].t4 < reset_tod;
+      if (t1_before != t4_before) fail("far-end slave released a record that spans the reset");
+    end
+    check_eq("records after the reset", peer_records.size(), 1);
+    // one step for the reset, one for the link-up after it
+    foreach (peer_epochs[i]) check_eq("epoch after the reset", peer_epochs[i], 8'(kept + 2));
+
+    // a step advances the kept epoch, and a second reset advances it again
+    tod_step_epoch = tod_step_epoch + 1;
+    peer_until(T_SIG);
+    check_eq("epoch after a step", peer_tlv_epoch, 8'(kept + 3));
+    cycles(20);
+    master_ref_reset(reset_tod);
+    peer_until(T_SIG);
+    check_eq("epoch after a second reset", peer_tlv_epoch, 8'(kept + 5));
+    cycles(50);
+  endtask
+
+  // accepted ids move half the id space past the last release
+  task automatic test_release_wrap();
+    int epoch;
+    tx_frame_t dreq;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    cfg_dresp_timeout = 600;
+    find_master(epoch);
+    exchange(16'h0064, epoch);
+    cycles(100);
+    check_eq("first release", evt_count[1], 1);
+
+    // follow_up in, delay_resp withheld until its timeout
+    send_sync(16'h4064);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    send_fup(16'h4064, tod_plus(-(900 << 16)), epoch);
+    wait_evt(4, 2000);
+
+    exchange(16'h8064, epoch);
+    cycles(100);
+    check_eq("exchange of sync 0x8064 released", evt_count[1], 2);
+    check_eq("sequence drops", drop_count[D_SEQUENCE], 0);
+  endtask
+
+  // a held stamp meets a sync commit that fills its slot again
+  task automatic test_stamp_order();
+    int epoch;
+    tx_frame_t dreq;
+    longint commit;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    cfg_announce_timeout = 3000;
+    find_master(epoch);
+    stamp_hold = 1;
+    send_sync(10);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    wait_evt(5, 5000);
+
+    // master found again, the old stamp still held back
+    send(M_ANN, 101);
+    send_tlv(201, epoch);
+    cycles(4);
+    fork
+      send_sync(11);
+      begin
+        @(posedge clk iff (rx_valid && rx_eof));
+        #1;
+        stamp_hold = 0;
+      end
+    join
+    commit = sync_commit_cycle;
+    wait_tx(T_DREQ, dreq, 200, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    send_fup(11, tod_plus(-(700 << 16)), epoch);
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch);
+    cycles(100);
+    check_eq("released with its own t3", evt_count[1], 1);
+    if (dreq_pick_cycle < commit + 2)
+      fail($sformatf("delay_req chosen %0d cycles after the commit, before the held stamp",
+                     dreq_pick_cycle - commit));
+  endtask
+
+  // a sync that finds another slot outstanding gets no delay_req and ages out
+  task automatic test_no_dreq();
+    int epoch;
+    tx_frame_t dreq;
+    int dseq;
+    longint commit;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    cfg_fup_timeout = 800;
+    find_master(epoch);
+    send_sync(30);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    dseq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+    send_sync(31);
+    commit = sync_commit_cycle;
+    send_fup(30, tod_plus(-(900 << 16)), epoch);
+    send_fup(31, tod_plus(-(800 << 16)), epoch);
+    wait_evt(2, 1000);
+    check_eq("slot without a delay_req freed at its age", evt_cycle - commit, 800 + 1);
+    check_eq("follow_up timeouts", evt_count[3], 0);
+    send_dresp(dseq, tod_now(), epoch);
+    cycles(100);
+    check_eq("outstanding exchange released", evt_count[1], 1);
+
+    // the freed slot takes the next sync without an eviction
+    exchange(32, epoch);
+    cycles(100);
+    check_eq("next exchange released", evt_count[1], 2);
+    check_eq("discards", evt_count[2], 1);
+  endtask
+
   // ------------------------------------------------------------------
 
   initial begin
@@ -1538,6 +1770,7 @@ module tb_ptp #(
     join_none
     cycles(3);
     rst_n = 1;
+    rst_por_n = 1;
     cycles(3);
     case (test_name)
       "codec_master": if (MASTER_EN != 0) test_codec_master();
@@ -1554,6 +1787,10 @@ module tb_ptp #(
       "writers": test_writers();
       "reset": test_reset();
       "random": test_random();
+      "epoch_reset": if (MASTER_EN != 0) test_epoch_reset();
+      "release_wrap": test_release_wrap();
+      "stamp_order": test_stamp_order();
+      "no_dreq": test_no_dreq();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(20);

@@ -2,6 +2,7 @@
 -GMASTER_EN=0
 +incdir+rtl/include
 +incdir+dv/model
+rtl/lib/vp_sync2.v
 rtl/vp_ptp_rx.v
 rtl/vp_ptp_tx.v
 rtl/vp_ptp_master.v
