@@ -370,8 +370,10 @@
     // a set restarts the sequence at the next whole second
     set_slave_time(64'd11, 1_000_000_000 - 8992, shown);
     due = shown + 8992 / 16;
-    for (longint c = shown; c < due + 2 * (PPS_PERIOD / 16); c++) begin
+    start = ref_index($time);
+    for (longint c = start + 1; c < due + 2 * (PPS_PERIOD / 16); c++) begin
       @(negedge clk_ref);
+      if (ref_index($time) != c) fail("pps sampling out of step after the set");
       expect_high = (c >= due && c < due + PPS_WIDTH) ||
           (c >= due + PPS_PERIOD / 16 && c < due + PPS_PERIOD / 16 + PPS_WIDTH);
       if (c > shown + PPS_WIDTH && pps !== expect_high)

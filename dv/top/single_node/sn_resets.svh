@@ -92,14 +92,17 @@
     check_counters();
   endtask
 
-  // rx reset in the middle of a frame, a frame in the first rx cycle after
-  // it, and the setpoint moved at once by the new bit slide
+  // rx reset in the middle of a frame, then Announces placed against the
+  // edge at which the synchronized rx reset rises, and the setpoint moved at
+  // once by the new bit slide
   task automatic test_rst_rx();
     sn_frame f;
     longint  asserted;
-    longint  sfd_edge;
-    longint  rise_ps;
+    longint  release_edge;
+    longint  seen_edge;
+    longint  commits_before;
     longint  first;
+    int      offsets[$] = '{0, 5, 6};
     int      setpoint;
     int      old_slide;
     int      epoch;
@@ -124,24 +127,48 @@
     rx_bitslide = 5'd12;
     wait_cycles(20);
 
-    // an Announce whose sfd word is on the pins in the first rx cycle after
-    // the release, which comes two rx edges after the reset input rises
-    sfd_edge = rx_edge_after($time + 100) + 5 * REF_PERIOD_PS;
-    send_announce();
-    m.tx_q[$].start_ps = sfd_edge - 4 * REF_PERIOD_PS;
-    m.tx_q[$].expect_stamp = 1'b0;
-    unsure_q.delete();
-    dropped_note = " (an Announce had its sfd in the first rx cycle after the rx reset)";
-    #(sfd_edge - 2 * REF_PERIOD_PS + 4000 - $time);
-    rst_rx_n = 1'b1;
-    rise_ps = $time;
-    wait (u_top.rst_rx_n === 1'b1);
-    $display("rx reset input rises %0d ps, its synchronized reset %0d ps before the sfd word",
-             sfd_edge - rise_ps, sfd_edge - $time);
-    wait_idle();
-    wait_cycles(100);
+    // the synchronized reset rises at the second rx edge after the input.
+    // an sfd word launched before the sixth rx edge after that one must leave
+    // neither stamp nor result, and one launched there must be delivered
+    foreach (offsets[i]) begin
+      if (i > 0) begin
+        rst_rx_n = 1'b0;
+        wait_cycles(20);
+      end
+
+      // the cut frame and its gap must be off the pins before one is placed
+      wait_idle();
+      unsure_q.delete();
+      release_edge = rx_edge_after($time + 100) + 5 * REF_PERIOD_PS;
+      send_announce();
+      f = m.tx_q[$];
+      f.start_ps = release_edge + (offsets[i] - 4) * REF_PERIOD_PS;
+      f.expect_stamp = offsets[i] >= 6;
+      dropped_note = $sformatf(" (an Announce had its sfd word %0d rx edges after the rx reset)",
+                               offsets[i]);
+      commits_before = commits_seen;
+      #(release_edge - 2 * REF_PERIOD_PS + 4000 - $time);
+      rst_rx_n = 1'b1;
+      wait (u_top.rst_rx_n === 1'b1);
+      seen_edge = $time;
+      wait_idle();
+      wait_cycles(100);
+
+      $display("sfd word %0d rx edges after the rx reset: stamp %0d, %0d results", offsets[i],
+               f.has_ts, commits_seen - commits_before);
+      if (seen_edge != release_edge || f.edge_ps != release_edge + offsets[i] * REF_PERIOD_PS)
+        fail($sformatf("rx reset released at %0d ps, sfd word at %0d ps, placed for %0d and %0d",
+                       seen_edge, f.edge_ps, release_edge,
+                       release_edge + offsets[i] * REF_PERIOD_PS));
+      if (f.expect_stamp && !(f.has_ts && commits_seen == commits_before + 1))
+        fail($sformatf("sfd word %0d rx edges after the rx reset: stamp %0d, %0d results",
+                       offsets[i], f.has_ts, commits_seen - commits_before));
+      if (!f.expect_stamp && commits_seen != commits_before)
+        fail($sformatf("sfd word %0d rx edges after the rx reset: %0d results", offsets[i],
+                       commits_seen - commits_before));
+    end
     dropped_note = "";
-    if (!u_top.link_up || int'(u_top.link_epoch) != ((epoch + 1) & 8'hFF) ||
+    if (!u_top.link_up || int'(u_top.link_epoch) != ((epoch + offsets.size()) & 8'hFF) ||
         u_top.link_bitslide != 5'd12)
       fail($sformatf("after the rx reset: link %0d epoch %0d slide %0d", u_top.link_up,
                      u_top.link_epoch, u_top.link_bitslide));

@@ -610,7 +610,6 @@ module tb_single_node;
   bit              sb_on = 1'b1;
   bit              dreq_offered = 1'b0;
   int              last_dreq_seq = -1;
-  bit              last_dreq_answered = 1'b0;
   bit              stamp_pending                 [ 2];
   logic     [93:0] stamp_ts                      [ 2];
   logic     [ 7:0] stamp_epoch                   [ 2];
@@ -638,7 +637,6 @@ module tb_single_node;
     stamp_pending[0] = 1'b0;
     stamp_pending[1] = 1'b0;
     last_dreq_seq = -1;
-    last_dreq_answered = 1'b0;
     dreq_expect_seq = 0;
   endfunction
 
@@ -700,19 +698,6 @@ module tb_single_node;
         evt,
         released
     );
-    // a repeated Delay_Resp after its Delay_Req was answered is a duplicate
-    if (verdict == VP_DROP_SEQUENCE && vpm_msg_get(
-            ID_DUT, VPM_TYPE
-        ) == VP_MSG_DELAY_RESP && int'(vpm_msg_get(
-            ID_DUT, VPM_SEQ
-        )) == last_dreq_seq && last_dreq_answered)
-      verdict = VP_DROP_DUPLICATE;
-    if (verdict == VPM_ACCEPT && vpm_msg_get(
-            ID_DUT, VPM_TYPE
-        ) == VP_MSG_DELAY_RESP && int'(vpm_msg_get(
-            ID_DUT, VPM_SEQ
-        )) == last_dreq_seq)
-      last_dreq_answered = 1'b1;
     model_verdicts[verdict]++;
     count_events(evt);
     take_released(released);
@@ -850,7 +835,6 @@ module tb_single_node;
       if (u_top.tx_valid && u_top.tx_sof && u_top.tx_tag == VP_TXTAG_DELAY_REQ) begin
         if (!dreq_offered) begin
           last_dreq_seq = vpm_asm_dreq_sent(ID_DUT);
-          last_dreq_answered = 1'b0;
           if (last_dreq_seq < 0) fail("the core sent a Delay_Req that the model does not want");
         end
         dreq_offered = 1'b1;
