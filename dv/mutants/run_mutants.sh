@@ -15,7 +15,7 @@ run_one() {
   local work=build/mutants/$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv "$work/"
+  cp -r rtl dv sw "$work/"
   local target
   target=$(awk -v n="$line" 'NR == n' "$file")
   if [ "$target" != "$old" ]; then
@@ -52,7 +52,7 @@ selected=$(grep -P '^M[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file 
     continue
   fi
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$run"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
+done | xargs -r -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
 
 printf '%s\n' "$selected" | sort
 killed=$(printf '%s\n' "$selected" | grep -c '^KILLED')
