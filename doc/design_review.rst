@@ -2,61 +2,112 @@ Design review
 =============
 
 The plan was reviewed before design by reviewers who had no part in it and
-worked concrete cases through it. A second review of the plan added the cases
-S1 to S6. Each row gives the failing case, its severity, the fix, and the test
-or run that covers it. A run is named as ``bench/run`` of ``dv/run_bench``.
-Where no run exists yet, the column says so.
+worked concrete cases through it (R1 to R10). A second review of the plan
+added S1 to S6, and model checking of the exchange protocol added M1 to M3.
+Each row gives the failing case, its severity, the fix, and the runs that
+cover it, named as ``bench/run`` of ``dv/run_bench``.
 
-================  ========  =============================================  ============================================  ==============================================
-Case              Severity  Failing case                                   Fix                                           Covered by
-================  ========  =============================================  ============================================  ==============================================
-R1 time           high      The master has run 40 h and the slave starts   Cross-clock differences are signed seconds    ``cal/large``; ``two_node/r1`` (listed in the
-differences                 at 0 s. A 64-bit difference of 2^-16 ns        plus sub-second parts, joined into 64 bits    known issues until it passes)
-wrap                        overflows and the slave settles 2^48 ns off.   only within one second; a step is seconds
-                                                                           plus sub-second.
-R2 master step    high      The master steps 437 us while the slave        The master epoch counts master steps and      ``two_node/r2``
-                            tracks. A record with t1 before and t4 after   master link-ups. Follow_Up and Delay_Resp
-                            the step passes and the slave holds the        carry the epoch of their own stamp, the TLV
-                            error. A Delay_Resp queued across a master     is resent after each change, and in track
-                            link flap mixes bit slides.                    consecutive large offsets request a step.
-R3 phase error    high      The setpoint wraps from 15.99 ns to 0.01 ns    The phase error is the LOG2-bit signed        ``servo/track_steps`` (bit-exact wrap);
-modulo the beat             while the phase reads 16.01 ns, and the loop   difference modulo the beat in RTL and model.  two-node wrap run not written yet
-                            slews a whole cycle.
-R4 stale phase    high      After a 5 ms link loss a new bit slide moves   Link-down clears the rx average, stamps are   ``dmtd/link``; ``mac/rx_phase`` (coarse
-after relock                the phase from 12.0 to 0.8 ns, and a Sync      coarse until 2^k samples after link-up, and   flag of another epoch)
-                            stamped with the old average passes.           relock waits for a valid average.
-R5 slew and ref   high      Manual writes inside one SPI frame each pass   Clamp and slew at the shifter against the     ``osc/manual_fast``, ``osc/ref_reset``
-reset                       the slew check and the DAC steps 128 codes.    last code sent; the DAC output stage is on
-                            A ref reset returns the last code to nominal.  the power-on reset only.
-R6 step and       high      A residue of 7.99 ns rounds up in the step     The phase loop closes first and the step      ``servo/acquire`` (settle before step);
-phase choose                while the phase loop corrects the other way,   comes only from an exchange taken after it    fiber sweep not written yet
-the cycle                   ending 16 ns off with lock declared.           settles.
-apart
-R7 aliasing at    high      The helper 20 ppm off at N = 2^14 never        Wide tag counters and beat periods; both      ``dmtd/ppm``; two-node cold start at 2^14
-2^14                        pulls in modulo N and can lock at half scale.  loops pull frequency from beat periods        not written yet
-                                                                           first and ignore slips until then.
-R8 external       medium    One ext sample per 25N/4 helper cycles         Ext frequency from beat periods, phase loop   ``servo/master_ext`` (frequency and phase
-10 MHz                      aliases beyond 1.2 ppm, and locking modulo     within 1 ppm, the 4 ns slot from the 10 MHz   only)
-                            4 ns leaves the second 0 to 12 ns off.         pattern and the PPS picking the edge.
-R9 coarse         high      With coarse stamps no record is released, and  The phase path is part of every build; the    ``two_node/e2e``
-alignment                   allowing them gives +/-24 ns.                  coarse check is made on the slave's first
-                                                                           step.
-R10 mutant run    medium    Mutants caught only by the two-node run cost   Unit benches and the single-node harness      ``make mutants`` run times
-time                        about 28 minutes of CI.                        catch them, each run under a minute.
-S1 coarse t4      high      With the master's dmtd domain in reset every   Delay_Resp carries a coarse flag for t4 and   ``ptp/coarse_t4``
-                            t4 is coarse and 12 ns early, yet released.    the slave discards the record.
-S2 master         high      After a master ref reset its sequenceId        Three consecutive in-order Syncs that are     ``ptp/restart``
-restart                     restarts at 0 and the slave discards about     not newer than the last release mean a
-                            20,000 exchanges as old.                       restart: slots, TLV and last id are cleared.
-S3 frequency      high      A master trim of one unit for one second       The TLV carries the master trim, the slave    ``tod/trim`` (peer trim); ``servo`` step
-trim                        leaves 6.33 ns that whole-cycle steps can      adds it, and steps carry a sub-cycle part     computation; two-node run not written yet
-                            never remove.                                  from t1 and t3 modulo 16 ns.
-S4 ref reset      high      A ref reset resets the SPI mode mid-frame and  Mode and divider are held per frame in the    ``osc/case4``
-during a                    can corrupt the frame.                         output stage; loads are blocked before the
-frame                                                                      feeding logic is reset.
-S5 helper         medium    An unlocked helper gives a wrong phase scale   The rx average and its valid flag are         ``dmtd/unlock``
-unlocked                    while stamps are marked fine.                  cleared while the helper is unlocked.
-S6 holdover       medium    After master loss with the link up, the slave  Each holdover cause has its own exit: a       ``servo/holdover_master`` (listed in the
-exit                        either leaves holdover with no master or       fresh Announce after master loss, a new bit   known issues until it passes)
-                            never leaves it.                               slide only after a link loss.
-================  ========  =============================================  ============================================  ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 30 30 18
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1 time differences wrap
+     - high
+     - The master has run 40 h and the slave starts at 0 s. A 64-bit difference of 2^-16 ns overflows, the slave steps by the wrapped value and settles 2^48 ns off with lock declared.
+     - Cross-clock differences are signed seconds plus a sub-second part, joined into 64 bits only within one second. Steps are seconds plus a sub-second part.
+     - ``cal/large``, ``two_node/r1``
+   * - R2 master step
+     - high
+     - The master steps 437 us while the slave tracks. A record with t1 before and t4 after the step passes every check and the slave holds the error. A Delay_Resp queued across a master link flap mixes bit slides.
+     - The master epoch counts master steps and master link-ups. Follow_Up and Delay_Resp carry the epoch of their own stamp, the TLV is resent after each change, and in track consecutive large offsets request a step.
+     - ``two_node/r2_step``, ``two_node/r2_flap``, ``ptp/master_queue``
+   * - R3 phase error modulo the beat
+     - high
+     - The setpoint wraps from 15.99 ns to 0.01 ns while the phase reads 16.01 ns, and the loop slews a whole cycle.
+     - The phase error is the LOG2-bit signed difference modulo the beat in the RTL and the model.
+     - ``servo/track_steps``; the wrap runs of ``two_node`` are not written yet
+   * - R4 stale phase after relock
+     - high
+     - After a 5 ms link loss a new bit slide moves the phase from 12.0 to 0.8 ns, and a Sync stamped with the old average passes as fine.
+     - Link-down clears the rx average, stamps are coarse until 2^k samples after link-up, and relock waits for a valid average.
+     - ``dmtd/link_n14``, ``mac/rx_phase``; the relock run of ``two_node`` is not written yet
+   * - R5 slew and ref reset
+     - high
+     - Manual writes inside one SPI frame each pass the slew check against the previous request and the DAC steps 128 codes. A ref reset returns the last code to nominal and the next code jumps.
+     - Clamp and slew at the shifter against the last code sent. The DAC output stage is on the power-on reset only.
+     - ``osc/slew_fast_writes``, ``osc/ref_reset_mid_frame``, ``single_node/rst_ref``
+   * - R6 step and phase loop choose the cycle apart
+     - high
+     - A residue of 7.99 ns rounds up in the step while the phase loop corrects the other way, ending 16 ns off with lock declared.
+     - The phase loop closes first and the step comes only from an exchange taken after it settles.
+     - ``servo_smoke/acquire_plus20``, ``servo_smoke/acquire_minus20``; the fiber sweep is not written yet
+   * - R7 aliasing at 2^14
+     - high
+     - The helper 20 ppm off at N = 2^14 never pulls in modulo N and can lock at half scale.
+     - Wide tag counters and beat periods. Both loops pull frequency from beat periods first and ignore slips until then.
+     - ``dmtd/ppm``, ``servo/acquire_n14``; the two-node cold start at 2^14 is not written yet
+   * - R8 external 10 MHz
+     - medium
+     - One ext sample per 25N/4 helper cycles aliases beyond 1.2 ppm, and locking modulo 4 ns leaves the second 0 to 12 ns from the external PPS.
+     - Ext frequency from beat periods, the phase loop only within 1 ppm, the 4 ns slot from the 10 MHz level pattern and the PPS picking the edge.
+     - ``servo_smoke/master_ext_plus20``, ``servo/master_align_n14``; the two-node run is not written yet
+   * - R9 coarse alignment
+     - high
+     - With every stamp coarse no record is released, and allowing coarse stamps gives +/-24 ns.
+     - The phase path is in every build, and the coarse check is made on the slave's first step.
+     - ``two_node/e2e``
+   * - R10 mutant run time
+     - medium
+     - Mutants caught only by the two-node run would cost about 28 minutes of CI.
+     - Unit benches and the single-node harness catch them, each run under a minute.
+     - ``make mutants``
+   * - S1 coarse t4
+     - high
+     - With the master's dmtd domain in reset every t4 is coarse and 12 ns early, yet the records are released and the slave locks 6 ns off.
+     - Delay_Resp carries a coarse flag for t4 beside the master epoch, and the slave discards the record.
+     - ``ptp/slave_coarse``, ``single_node/coarse_t4``
+   * - S2 master restart
+     - high
+     - After a master ref reset its sequenceId restarts at 0 and the slave discards about 20,000 exchanges as old.
+     - Three consecutive Syncs in order among themselves but not newer than the last release mean a restart. Slots, TLV and the last released id are cleared.
+     - ``ptp/slave_restart``, ``single_node/restart``
+   * - S3 frequency trim
+     - high
+     - A master trim of one unit for one second leaves 6.33 ns that whole-cycle steps can never remove.
+     - The TLV carries the master trim and the slave adds it. Steps carry a sub-cycle part taken from t1 and t3 modulo 16 ns.
+     - ``tod/trim``, ``servo_smoke/subcycle_step``; the two-node trim run is not written yet
+   * - S4 ref reset during a frame
+     - high
+     - A ref reset returns the SPI mode to its default in mid-frame and the DAC takes a shifted word.
+     - Mode and divider are held per frame in the output stage. Loads are blocked before the feeding logic is reset.
+     - ``osc/case4_mode_then_reset``
+   * - S5 helper unlocked
+     - medium
+     - An unlocked helper gives a wrong phase scale while stamps stay marked fine.
+     - The rx average and its valid flag are cleared while the helper is unlocked and the count restarts when it locks.
+     - ``dmtd/unlock``
+   * - S6 holdover exit
+     - medium
+     - After master loss with the link up, the slave either leaves holdover with no master or never leaves it.
+     - Each holdover cause has its own exit: a fresh Announce after master loss, a new bit slide only after a link loss.
+     - ``servo_smoke/holdover_master``, ``servo/holdover_master``
+   * - M1 master epoch over a ref reset
+     - high
+     - Found by model checking. After a master ref reset the master epoch restarts and equals the last one before, so t1 from before and t4 from after the reset are released together.
+     - The master epoch keeps an offset on the power-on reset and advances by one when a ref reset ends.
+     - ``ptp/epoch_reset``
+   * - M2 last release after a long loss
+     - medium
+     - Found by model checking. When accepted Sync ids move half the id space past the last release, every exchange fails the order check until the ids come round.
+     - An accepted Sync that is not newer than the last release clears it.
+     - ``ptp/release_wrap``
+   * - M3 stale transmit stamp
+     - medium
+     - Found by model checking. A held transmit stamp applied after a new Delay_Req is chosen becomes that Delay_Req's t3.
+     - A held stamp is applied before the next Delay_Req is chosen.
+     - ``ptp/stamp_order``

@@ -112,8 +112,11 @@ Rules the models decided
 #. An exchange is owed a release only when its Sync arrives after the
    Delay_Resp of the previous one and it completes before a second newer Sync
    arrives. A Sync that finds another slot outstanding gets no Delay_Req, so
-   its exchange is lost. Such a slot has no timeout of its own once its
-   Follow_Up is in, and it stays until two newer Syncs have been accepted.
+   its exchange is lost. The models let such a slot stay until two newer
+   Syncs have been accepted. The RTL now also discards it when its age
+   reaches the Follow_Up timeout (protocol engine section), a rule the models
+   do not contain. It cannot change a release, because such a slot is never
+   owed one and never owns a stamp.
 #. A held transmit stamp must be applied before the next Delay_Req is chosen.
    With the Delay_Req choice ahead of the stamp, a stale stamp becomes t3 of
    the next Delay_Req (counterexample 3). The order is safe only because a
