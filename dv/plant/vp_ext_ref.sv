@@ -18,6 +18,7 @@ module vp_ext_ref #(
   localparam real PERIOD_PS = 100000.0;
 
   real    drift_ppm = 0.0;
+  bit     enable = 1'b1;
   longint cycles;
   longint pps_count;
 
@@ -41,6 +42,11 @@ module vp_ext_ref #(
     end
   endtask
 
+  // move every later edge, the pps with them
+  task automatic shift(input real delta_ps);
+    advance(delta_ps * 1000.0);
+  endtask
+
   initial begin
     real    half_fs;
     longint edge_fs;
@@ -56,13 +62,13 @@ module vp_ext_ref #(
 
       edge_fs = ideal_int + longint'(ideal_frac + 0.5) + jitter_fs();
       wait_until_fs(edge_fs);
-      clk_10m_o = 1'b1;
+      clk_10m_o = enable;
       if (cycles % PPS_CYCLES == 0) begin
         fork
           begin
             wait_fs(longint'(PPS_SKEW_PS * 1000.0));
-            pps_o = 1'b1;
-            pps_count = pps_count + 1;
+            pps_o = enable;
+            if (enable) pps_count = pps_count + 1;
           end
         join_none
       end else if (cycles % PPS_CYCLES == PPS_WIDTH % PPS_CYCLES) begin

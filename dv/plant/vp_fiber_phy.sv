@@ -42,6 +42,7 @@ module vp_fiber_phy #(
   real           alpha = ALPHA;
   real           corrupt_rate = CORRUPT_RATE;
   integer        force_slide = -1;
+  real           lock_wait_ps = LOCK_WAIT_PS;
 
   // state visible to the testbench
   longint        rx_fs;
@@ -108,7 +109,7 @@ module vp_fiber_phy #(
   // new bit slide on relock, sync once the aligner has settled
   task automatic relock();
     draw_slide();
-    wait_fs(longint'(LOCK_WAIT_PS * 1000.0));
+    wait_fs(longint'(lock_wait_ps * 1000.0));
     wait_boundary = 1'b1;
     link_down = 1'b0;
     rx_sync_o = 1'b1;

@@ -22,6 +22,10 @@ module vp_spi_dac #(
   integer        bits;
   longint        frames;
 
+  // a faulty dac holds the fault code and keeps taking frames underneath
+  bit            faulty = 1'b0;
+  logic   [15:0] received = RESET_CODE;
+
   initial begin
     shift = '0;
     bits = 0;
@@ -43,7 +47,8 @@ module vp_spi_dac #(
     end else if (cs_n_i === 1'b1 && in_frame) begin
       in_frame = 1'b0;
       if (bits == 16) begin
-        code_o = shift;
+        received = shift;
+        if (!faulty) code_o = shift;
         frames = frames + 1;
       end else begin
         $error("%s: frame of %0d bits, code kept at 0x%04h", NAME, bits, code_o);
@@ -59,5 +64,13 @@ module vp_spi_dac #(
       bits  = bits + 1;
     end
   end
+
+  task automatic fault(input logic [15:0] code, input real duration_ps);
+    faulty = 1'b1;
+    code_o = code;
+    #(duration_ps);
+    faulty = 1'b0;
+    code_o = received;
+  endtask
 
 endmodule

@@ -57,6 +57,11 @@ module vp_vcxo #(
     end
   endtask
 
+  // move every later edge, for a phase offset set by a test
+  task automatic shift(input real delta_ps);
+    advance(delta_ps * 1000.0);
+  endtask
+
   initial begin
     real    half_fs;
     longint edge_fs;

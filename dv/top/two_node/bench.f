@@ -1,6 +1,7 @@
 // top: tb_two_node
 -f rtl/vp_default.f
 +incdir+dv/lib
++incdir+dv/top/two_node
 dv/plant/vp_ext_ref.sv
 dv/checkers/vp_afifo_checker.sv
 dv/checkers/vp_cal_checker.sv

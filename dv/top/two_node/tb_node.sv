@@ -22,6 +22,8 @@ module tb_node #(
     input  wire [ 1:0] pcs_rx_er_i,
     input  wire        pcs_rx_sync_i,
     input  wire [ 4:0] pcs_rx_bitslide_i,
+    input  wire        ext_10m_i,
+    input  wire        ext_pps_i,
     output wire        clk_ref_o,
     output wire [15:0] pcs_tx_data_o,
     output wire [ 1:0] pcs_tx_en_o,
@@ -34,7 +36,8 @@ module tb_node #(
 
   localparam integer N = 1 << LOG2;
 
-  // gains and thresholds of the servo section for N = 2^10
+  // gains and thresholds of the servo section for N = 2^10, or the reset values of
+  // vp_top with TB_DEFAULT_GAINS
   localparam logic [31:0] PHASE_KP = 32'h0009_9C40;
   localparam logic [31:0] PHASE_KI = 32'h000E_9C40;
   localparam logic [31:0] FREQ_KP = 32'h0000_0000;
@@ -132,6 +135,7 @@ module tb_node #(
       .VP_RST_DTX              (DTX),
       .VP_RST_DRX              (DRX),
       .VP_RST_ALPHA            (ALPHA),
+`ifndef TB_DEFAULT_GAINS
       .VP_RST_HLP_KP           (PHASE_KP),
       .VP_RST_HLP_KI           (PHASE_KI),
       .VP_RST_FREQ_KP          (FREQ_KP),
@@ -140,6 +144,7 @@ module tb_node #(
       .VP_RST_PHASE_KI         (PHASE_KI),
       .VP_RST_LOCK             (LOCK),
       .VP_RST_FREQ_TOL         (FREQ_TOL),
+`endif
       .VP_RST_HOLD_TAU         (32'd5),
       .VP_RST_PPS_PERIOD       (PPS_PERIOD),
       .VP_RST_PPS_WIDTH        (32'd100)
@@ -165,8 +170,8 @@ module tb_node #(
       .dac_hlp_sclk_o   (dac_hlp_sclk),
       .dac_hlp_cs_n_o   (dac_hlp_cs_n),
       .dac_hlp_mosi_o   (dac_hlp_mosi),
-      .ext_10m_i        (1'b0),
-      .ext_pps_i        (1'b0),
+      .ext_10m_i        (ext_10m_i),
+      .ext_pps_i        (ext_pps_i),
       .pps_o            (pps_o),
       .apb_psel_i       (apb_psel),
       .apb_penable_i    (apb_penable),
@@ -182,8 +187,13 @@ module tb_node #(
   );
 
   // apb4 master
+  longint apb_writes = 0;
+  longint apb_reads = 0;
+
   task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
                             output logic [31:0] read_data);
+    if (write) apb_writes++;
+    else apb_reads++;
     @(posedge clk_ref_o);
     apb_psel    <= 1'b1;
     apb_penable <= 1'b0;
@@ -243,8 +253,10 @@ module tb_node #(
 
   initial begin
     string test;
+    int    run_seed;
     if (!$value$plusargs("test=%s", test)) test = "run";
-    pcap_path = {test, "_", NAME, ".pcap"};
+    if (!$value$plusargs("seed=%d", run_seed)) run_seed = 0;
+    pcap_path = $sformatf("%s_%0d_%s.pcap", test, run_seed, NAME);
     pcap = vp_pcap_open(pcap_path);
     if (pcap < 0) $fatal(1, "%s: cannot open %s", NAME, pcap_path);
   end

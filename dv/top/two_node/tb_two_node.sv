@@ -5,8 +5,13 @@ module tb_two_node;
   import vp_plant_pkg::*;
 
   `include "vp_pcap_dpi.svh"
+  `include "vp_regs.vh"
 
+`ifdef TB_LOG2
+  localparam integer LOG2 = `TB_LOG2;
+`else
   localparam integer LOG2 = 10;
+`endif
   localparam integer N = 1 << LOG2;
   localparam real REF_PERIOD_PS = 16000.0;
   localparam real SAMPLE_PS = REF_PERIOD_PS * (N + 1);
@@ -28,6 +33,11 @@ module tb_two_node;
   localparam real COARSE_PS = 16000.0;
   localparam real RECORD_TOLERANCE_PS = 400.0;
   localparam real RECORD_ACQUIRE_PS = 8000.0;
+  localparam real UI_PS = 800.0;
+
+  // external reference with a pps every 0.8 ms, a multiple of the pps period
+  localparam longint EXT_PPS_CYCLES = 8000;
+  localparam real EXT_PPS_PS = 0.8e9;
 
 `ifdef TB_SLAVE_ONLY
   localparam integer SLAVE_MASTER_EN = 0;
@@ -63,6 +73,19 @@ module tb_two_node;
   wire         s_rx_sync;
   wire  [ 4:0] s_rx_slide;
 
+  wire         ext_10m;
+  wire         ext_pps;
+
+  vp_ext_ref #(
+      .PPS_CYCLES(EXT_PPS_CYCLES),
+      .PPS_WIDTH (1000),
+      .START_PS  (3000.0),
+      .SEED      (51)
+  ) u_ext (
+      .clk_10m_o(ext_10m),
+      .pps_o    (ext_pps)
+  );
+
   tb_node #(
       .ROLE_MASTER(1'b1),
       .LOG2       (LOG2),
@@ -82,6 +105,8 @@ module tb_two_node;
       .pcs_rx_er_i      (m_rx_er),
       .pcs_rx_sync_i    (m_rx_sync),
       .pcs_rx_bitslide_i(m_rx_slide),
+      .ext_10m_i        (ext_10m),
+      .ext_pps_i        (ext_pps),
       .clk_ref_o        (m_clk_ref),
       .pcs_tx_data_o    (m_tx_data),
       .pcs_tx_en_o      (m_tx_en),
@@ -110,6 +135,8 @@ module tb_two_node;
       .pcs_rx_er_i      (s_rx_er),
       .pcs_rx_sync_i    (s_rx_sync),
       .pcs_rx_bitslide_i(s_rx_slide),
+      .ext_10m_i        (1'b0),
+      .ext_pps_i        (1'b0),
       .clk_ref_o        (s_clk_ref),
       .pcs_tx_data_o    (s_tx_data),
       .pcs_tx_en_o      (s_tx_en),
@@ -184,9 +211,20 @@ module tb_two_node;
   // pps edges in real time
   longint master_pps_fs[$];
   longint slave_pps_fs [$];
+  longint ext_pps_fs   [$];
 
   always @(posedge m_pps) master_pps_fs.push_back(now_fs());
   always @(posedge s_pps) slave_pps_fs.push_back(now_fs());
+  always @(posedge ext_pps) ext_pps_fs.push_back(now_fs());
+
+  // link rises and sync arrivals at the phys
+  longint m2s_sync_fs = 0;
+  longint s2m_sync_fs = 0;
+  longint slave_sync_in_fs[$];
+
+  always @(posedge s_rx_sync) m2s_sync_fs = now_fs();
+  always @(posedge m_rx_sync) s2m_sync_fs = now_fs();
+  always @(u_m2s.frame_out) if (u_m2s.last_msg_type == 4'h0) slave_sync_in_fs.push_back(now_fs());
 
   // slave state seen from outside, for timing the test only
   longint slave_steps = 0;
@@ -258,6 +296,23 @@ module tb_two_node;
                 fiber_mm
             ) / UNITS_PER_PS - truth_ps,
             u_slave.u_top.srv_locked
+        );
+      // the bit slides in use are the ones the phys drew at their last relock
+      if (!u_m2s.link_down && now_fs() - m2s_sync_fs > 64'd1_000_000_000 &&
+          u_slave.u_top.link_bitslide != u_m2s.slide[4:0])
+        $error(
+            "record %0d: slave bit slide %0d, its phy has %0d",
+            u_slave.u_top.rec_seq,
+            u_slave.u_top.link_bitslide,
+            u_m2s.slide
+        );
+      if (!u_s2m.link_down && now_fs() - s2m_sync_fs > 64'd1_000_000_000 &&
+          u_m2s.corrupt_rate == 0.0 && u_slave.u_top.rec_peer_slide != u_s2m.slide[4:0])
+        $error(
+            "record %0d: master bit slide %0d, its phy has %0d",
+            u_slave.u_top.rec_seq,
+            u_slave.u_top.rec_peer_slide,
+            u_s2m.slide
         );
       records_checked++;
     end
@@ -414,7 +469,7 @@ module tb_two_node;
     void'(vp_pcap_close(u_slave.pcap));
     u_master.tap_on = 1'b0;
     u_slave.tap_on  = 1'b0;
-    if (master_frames == 0 || slave_frames == 0)
+    if (master_frames == 0 || (slave_frames == 0 && !slave_silent))
       $error("no frames captured: master %0d, slave %0d", master_frames, slave_frames);
     problems = vp_pcap_tshark_check(u_master.pcap_path, master_frames) +
         vp_pcap_tshark_check(u_slave.pcap_path, slave_frames);
@@ -431,8 +486,13 @@ module tb_two_node;
           records_checked,
           min_records
       );
-    $display("%0d records checked against the plant, mean error %.1f ps, worst %.1f ps after lock",
-             records_checked, record_sum_ps / records_checked, record_worst_ps);
+    if (records_checked > 0)
+      $display(
+          "%0d records checked against the plant, mean error %.1f ps, worst %.1f ps after lock",
+          records_checked,
+          record_sum_ps / records_checked,
+          record_worst_ps
+      );
     $display("PASS %s at %.3f ms", test, ms(now_fs()));
     $finish;
   endtask
@@ -443,6 +503,8 @@ module tb_two_node;
     u_slave.u_loc_vcxo.drift_ppm  = slave_ppm;
     u_slave.u_hlp_vcxo.drift_ppm  = -slave_ppm;
   endtask
+
+  `include "two_node_cases.svh"
 
   task automatic set_corruption(input real rate);
     u_m2s.corrupt_rate = rate;
@@ -656,9 +718,17 @@ module tb_two_node;
     max_cycles = longint'(max_ms * 1.0e9 / REF_PERIOD_PS);
 
     case (test)
-      "target2", "target3": set_offsets(20.0, -20.0);
+      "target2", "target3", "r8_ext": set_offsets(20.0, -20.0);
+      "r8_restart": set_offsets(-20.0, 20.0);
+      "r6": set_offsets(0.0, 0.0);
+      "r7": begin
+        set_offsets(0.0, -20.0);
+        u_slave.u_hlp_vcxo.drift_ppm = 20.0;
+      end
       default: set_offsets(10.0, -10.0);
     endcase
+    u_ext.enable = (test == "r8_ext" || test == "r8_restart");
+    setup_plant();
 
     // power-on reset falls before the first clock edge, so every asynchronous reset sees it
     wait_fs(64'd100_000);
@@ -669,8 +739,8 @@ module tb_two_node;
     wait_fs(64'd20_000_000_000);
 
     // pps at every period for the measurements, the only register access the slave gets
-    u_master.enable_pps_period();
-    u_slave.enable_pps_period();
+    if (test != "noapb") u_master.enable_pps_period();
+    if (test != "noapb" && !slave_silent) u_slave.enable_pps_period();
 
     case (test)
       "e2e": run_e2e(48'd1000);
@@ -679,6 +749,19 @@ module tb_two_node;
       "r1": run_r1();
       "r2_step": run_r2_step();
       "r2_flap": run_r2_flap();
+      "noapb": run_noapb();
+      "r7": run_r7();
+      "r8_ext", "r8_restart": run_r8();
+      "r3_drift": run_r3_drift();
+      "r3_relock": run_r3_relock();
+      "r4_stale": run_r4_stale();
+      "r6": run_r6();
+      "s3_trim": run_s3_trim();
+      "stale_slide": run_stale_slide();
+      "helper_fault": run_helper_fault();
+      "rst_dmtd": run_rst_dmtd();
+      "rst_ref": run_rst_ref();
+      "rst_rx": run_rst_rx();
       default: $fatal(1, "unknown test %s", test);
     endcase
   end
