@@ -6,10 +6,13 @@ TOP        := vp_top
 BUILDS     := default slave
 FLIST_default := rtl/vp_default.f
 FLIST_slave   := rtl/vp_slave.f
-BENCHES    ?= $(sort $(dir $(wildcard dv/units/*/runs dv/top/*/runs)))
+# the cold start at N = 2^14 takes about 12 minutes alone, so it runs in
+# test-long and not in ci
+LONG_BENCHES := dv/top/two_node_n14/
+BENCHES    ?= $(filter-out $(LONG_BENCHES),$(sort $(dir $(wildcard dv/units/*/runs dv/top/*/runs))))
 MODEL_SRCS := $(filter-out dv/model/vp_model_dpi.c,$(wildcard dv/model/vp_model*.c)) dv/model/test_model.c
 
-.PHONY: all ci lint test elab model synth coverage formal mutants pnr clean model-test
+.PHONY: all ci lint test test-long elab model synth coverage formal mutants pnr clean model-test
 
 all: ci
 
@@ -36,6 +39,9 @@ model-test:
 
 test: model-test
 	dv/run_all $(BENCHES)
+
+test-long:
+	VP_RUN_TIMEOUT=1800 dv/run_all $(LONG_BENCHES)
 
 model:
 	bash dv/model/murphi/run.sh
