@@ -30,12 +30,12 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - high
      - The setpoint wraps from 15.99 ns to 0.01 ns while the phase reads 16.01 ns, and the loop slews a whole cycle.
      - The phase error is the LOG2-bit signed difference modulo the beat in the RTL and the model.
-     - ``servo/track_steps``; the wrap runs of ``two_node`` are not written yet
+     - ``servo/track_steps``, ``two_node/r3_drift``, ``two_node/r3_relock``
    * - R4 stale phase after relock
      - high
      - After a 5 ms link loss a new bit slide moves the phase from 12.0 to 0.8 ns, and a Sync stamped with the old average passes as fine.
      - Link-down clears the rx average, stamps are coarse until 2^k samples after link-up, and relock waits for a valid average.
-     - ``dmtd/link_n14``, ``mac/rx_phase``; the relock run of ``two_node`` is not written yet
+     - ``dmtd/link_n14``, ``mac/rx_phase``, ``two_node/r4_stale``
    * - R5 slew and ref reset
      - high
      - Manual writes inside one SPI frame each pass the slew check against the previous request and the DAC steps 128 codes. A ref reset returns the last code to nominal and the next code jumps.
@@ -45,17 +45,17 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - high
      - A residue of 7.99 ns rounds up in the step while the phase loop corrects the other way, ending 16 ns off with lock declared.
      - The phase loop closes first and the step comes only from an exchange taken after it settles.
-     - ``servo_smoke/acquire_plus20``, ``servo_smoke/acquire_minus20``; the fiber sweep is not written yet
+     - ``servo_smoke/acquire_plus20``, ``servo_smoke/acquire_minus20``; ``two_node/r6_7800`` to ``r6_8200`` fail (known issue)
    * - R7 aliasing at 2^14
      - high
      - The helper 20 ppm off at N = 2^14 never pulls in modulo N and can lock at half scale.
      - Wide tag counters and beat periods. Both loops pull frequency from beat periods first and ignore slips until then.
-     - ``dmtd/ppm``, ``servo/acquire_n14``; the two-node cold start at 2^14 is not written yet
+     - ``dmtd/ppm``, ``servo/acquire_n14``; ``two_node_n14/r7`` fails (known issue)
    * - R8 external 10 MHz
      - medium
      - One ext sample per 25N/4 helper cycles aliases beyond 1.2 ppm, and locking modulo 4 ns leaves the second 0 to 12 ns from the external PPS.
      - Ext frequency from beat periods, the phase loop only within 1 ppm, the 4 ns slot from the 10 MHz level pattern and the PPS picking the edge.
-     - ``servo_smoke/master_ext_plus20``, ``servo/master_align_n14``; the two-node run is not written yet
+     - ``servo_smoke/master_ext_plus20``, ``servo/master_align_n14``; ``two_node/r8_ext`` and ``r8_restart`` fail on relock (known issue)
    * - R9 coarse alignment
      - high
      - With every stamp coarse no record is released, and allowing coarse stamps gives +/-24 ns.
@@ -80,7 +80,7 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - high
      - A master trim of one unit for one second leaves 6.33 ns that whole-cycle steps can never remove.
      - The TLV carries the master trim and the slave adds it. Steps carry a sub-cycle part taken from t1 and t3 modulo 16 ns.
-     - ``tod/trim``, ``servo_smoke/subcycle_step``; the two-node trim run is not written yet
+     - ``tod/trim``, ``servo_smoke/subcycle_step``; ``two_node/s3_trim`` fails (known issue)
    * - S4 ref reset during a frame
      - high
      - A ref reset returns the SPI mode to its default in mid-frame and the DAC takes a shifted word.

@@ -52,9 +52,43 @@ faults
 coarse alignment within +/-16 ns               ``two_node/e2e``
 =============================================  ============================================
 
+The cold start at N = 2^14 (design review R7) runs in ``make test-long``
+(``two_node_n14/r7``) because it takes about 12 minutes.
+
 An update is one servo update, started by one DDMTD sample (doc/spec/servo.rst).
 The closed-loop runs use N = 2^10 with gains scaled for it. The shipped build
 uses N = 2^14.
+
+Cover points
+------------
+
+The cover points below are what each run is written to reach. Each run
+checks by assertion or by count that its own points were reached. They are
+not yet collected as coverage data, because ``make coverage`` is not built.
+
+=========================  ===========================================================
+Unit                       Cover points
+=========================  ===========================================================
+vp_mac                     SFD in each lane, every end status, FIFO full, frames at
+                           the minimum gap, each capture edge, a stamp carrying into
+                           the next second, rx reset in mid-frame
+vp_ptp                     every message type sent and received, every drop reason,
+                           Delay_Resp queue full, Follow_Up after the next Sync,
+                           sequenceId wrap, each timeout, master restart, three
+                           writers in one cycle
+vp_tod                     positive and negative trim, steps across a second, set and
+                           step in one cycle, PPS at whole seconds and at a period
+vp_dmtd                    phase on both sides of the wrap, slip on a missing and a
+                           doubled edge, link-down and helper-unlock clearing
+vp_cal                     each median size, an outlier, an alpha write during a
+                           record, a bit slide change, a large offset
+vp_servo                   every state of both machines, each holdover cause and its
+                           exit, a step in acquire and in track, anti-windup
+vp_osc                     clamp and slew limits in both directions, a replaced
+                           request, each SPI mode, a ref reset in mid-frame
+vp_csr                     every register, an event meeting a clear, a W1C meeting a
+                           set, saturation, a snapshot during a step
+=========================  ===========================================================
 
 Invariants
 ----------

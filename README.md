@@ -87,20 +87,42 @@ N = 2^14, and the accuracy target at 2^14 runs on vp_dmtd alone.
 | lock from cold start | 2,000 samples | 475 samples | `make test` (`two_node/target3`) |
 | relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step, 18 ps drift | `make test` (`two_node/target3`) |
 | coarse alignment after the first step | within +/-16 ns | -0.007 ns | `make test` (`two_node/e2e`) |
-| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none of 8,847 released records differs from the model | `make test` (`single_node/robust`, see known issues) |
+| lock with no register write, then 200 beats of time offset | | lock in 386 beats, mean -2.1 ps, deviation 10.2 ps | `make test` (`two_node/noapb`) |
+| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none: all 8,847 released records equal the model's, and every injected kind shows in its counter | `make test` (`single_node/robust`) |
 | cells, full default design | | 135,730 | `make synth` |
 | worst setup slack, slow corner | 0 or more | ref 7.55 ns, rx 11.01 ns, dmtd 10.36 ns | `make synth` |
 | worst hold slack before clock-tree synthesis | 0 or more | -0.203 ns, on output ports only | `make synth` |
 
 ## Known issues
 
+- Failing runs, kept in the suite and listed in `dv/known_failures` (reported
+  as XFAIL):
+  - `two_node/r6_7800`, `r6_7950`, `r6_8050`, `r6_8200`: with the slave's
+    clock starting half a cycle from the master's, one record before lock
+    is about 16 ns off the plant's truth. The cause is not found yet (a
+    receive stamp taking the wrong ref cycle near the phase wrap is
+    suspected).
+  - `two_node/r8_ext`, `r8_restart`: the master locks to the external
+    reference from +/-20 ppm with its PPS 8 ns after the external PPS, but
+    after a 1 ms outage or a servo restart with the reference moved it stays
+    in EXT_SETTLE and does not relock within 30 ms.
+  - `two_node/s3_trim`: with a master trim of one unit the slave follows the
+    trim, but its time is about -439 ps off (worst -870 ps) and it keeps
+    stepping. The sub-cycle difference from t1 and t3 picks up the trim over
+    the cycles between the two stamps.
+  - `two_node_n14/r7` (in `make test-long`, about 12 minutes alone): the
+    cold start at N = 2^14 with +/-20 ppm on the slave's oscillators gives a
+    record 14.9 ns off the plant before lock, so no lock time is measured.
 - `make coverage`, `make formal` and `make pnr` are not built yet and fail
   when called.
 - The exchange protocol was model-checked after the vp_ptp RTL was written,
-  not before. The three rules the models forced are being applied to the RTL.
+  not before. The three rules the models forced (M1 to M3 in
+  `doc/design_review.rst`) are in the RTL and have their own runs. The models
+  do not contain the later age timeout of a slot without a Delay_Req.
 - The full design is 135,730 cells, so the layout will have to run unit by
   unit or at reduced size. Hold slack is negative on the output ports before
   clock-tree synthesis (-0.203 ns at the fast corner). Reset recovery and
   removal and the skew of multi-bit crossings are not timed yet.
-- The runs listed in `dv/known_failures` fail and are kept: each stands in
-  the list below with its reason.
+- The reset value of CTRL.PPS_PERIOD is 0 and has no parameter, so a PPS at
+  a programmed period needs one register write. Locking needs none
+  (`two_node/noapb`).
