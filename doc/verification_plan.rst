@@ -62,9 +62,9 @@ uses N = 2^14.
 Cover points
 ------------
 
-The cover points below are what each run is written to reach. Each run
-checks by assertion or by count that its own points were reached. They are
-not yet collected as coverage data, because ``make coverage`` is not built.
+The cover points below are the events the runs are written to reach. They
+are not yet collected as coverage data, because ``make coverage`` is not
+built, so whether every point is reached is not measured.
 
 =========================  ===========================================================
 Unit                       Cover points
