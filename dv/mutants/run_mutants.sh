@@ -3,7 +3,8 @@
 # applies each selected row of dv/mutants/mutants.tsv to a copy of the rtl and
 # runs the row's catching test on that copy. Rows run in CI are those whose
 # unit is listed in dv/mutants/ci_units. A failing run is a kill; a build
-# error or a wall-clock time-out is not.
+# error or a wall-clock time-out is not. A row whose bench is "eqy" is proved
+# equivalent by dv/mutants/eqy/run.sh instead, which is no kill.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -13,6 +14,17 @@ mkdir -p build/mutants
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 run=$7
   local work=build/mutants/$id
+  if [ "$bench" = eqy ]; then
+    local proof
+    if proof=$(bash dv/mutants/eqy/run.sh "$id" 2>&1); then
+      echo "EQUIVALENT $id (dv/mutants/eqy/$id.eqy)"
+    elif printf '%s\n' "$proof" | grep -q '^GONE'; then
+      echo "GONE $id $file: line not found"
+    else
+      echo "SURVIVED $id (not proved equivalent, see build/mutants/eqy/$id/eqy.log)"
+    fi
+    return
+  fi
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv sw "$work/"
@@ -65,5 +77,6 @@ for id in $(printf '%s\n' "$selected" | grep -E '^(SURVIVED|TIMEOUT)' | awk '{pr
   fi
 done
 errors=$(printf '%s\n' "$selected" | grep -c -E '^(NOBUILD|GONE)')
-echo "$killed killed, $bad survived, $errors table errors"
+equivalent=$(printf '%s\n' "$selected" | grep -c '^EQUIVALENT')
+echo "$killed killed, $equivalent equivalent, $bad survived, $errors table errors"
 [ "$bad" -eq 0 ] && [ "$errors" -eq 0 ]

@@ -908,6 +908,56 @@ module tb_dmtd;
     wait_samples(8);
   endtask
 
+  // helper off frequency: every rx edge pairs with the nearer ref edge
+  task automatic test_offfreq();
+    real points[4];
+    real ppm;
+    real t_h;
+    real tick_fs;
+    real beat;
+    real truth;
+    real err;
+    int checked;
+    int seen;
+    if (!$value$plusargs("hlp_ppm=%f", ppm)) ppm = 100.0;
+    points[0] = 0.2 * REF_PERIOD_FS;
+    points[1] = 0.7 * REF_PERIOD_FS;
+    points[2] = 0.4 * REF_PERIOD_FS;
+    points[3] = 0.9 * REF_PERIOD_FS;
+    slip_check_ref = 1'b0;
+    set_helper_ppm(ppm);
+    t_h = hlp_nominal_fs / (1.0 + ppm * 1.0e-6);
+    tick_fs = t_h - REF_PERIOD_FS;
+    beat = REF_PERIOD_FS / tick_fs;
+    for (int i = 0; i < 4; i++) begin
+      rx_phase_fs = points[i];
+      wait_samples(4);
+      truth = wrap(rx_phase_fs / tick_fs, beat);
+      checked = 0;
+      seen = 0;
+      while (checked < 8) begin
+        ref_wait(1);
+        if (smp_valid) seen++;
+        if (seen > 32) begin
+          $error("helper %0.1f ppm, point %0d: %0d good rx samples in 32", ppm, i, checked);
+          errors++;
+          break;
+        end
+        if (smp_valid && smp_rx_ok && !smp_rx_slip) begin
+          checked++;
+          err = wrap(real'(smp_rx_phase) - truth, real'(n_steps));
+          if (fabs(err * tick_fs / 1000.0) > raw_tol_ps) begin
+            $error("helper %0.1f ppm, point %0d: rx phase %0d, expected %0.1f mod %0d", ppm, i,
+                   smp_rx_phase, truth, n_steps);
+            errors++;
+          end
+        end
+      end
+      $display("helper %0.1f ppm, point %0d: truth %0.1f steps, last phase %0d", ppm, i, truth,
+               smp_rx_phase);
+    end
+  endtask
+
   initial begin
     real start_time;
     if (!$value$plusargs("test=%s", test_name)) test_name = "acc";
@@ -962,6 +1012,7 @@ module tb_dmtd;
       "dmtd_reset": test_dmtd_reset();
       "ref_reset": test_ref_reset();
       "noext": test_noext();
+      "offfreq": test_offfreq();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
 

@@ -963,6 +963,7 @@ module tb_mac;
     drain(40);
     check(tx_aborts_checked == 3 && tx_checked == 9, "tx aborts and frames");
     check(tx_stamps_checked == 12, "tx stamps after aborts");
+    check(tx_sent == 12, $sformatf("%0d frame-sent events for 12 frames, 3 aborted", tx_sent));
   endtask
 
   task automatic test_link();
