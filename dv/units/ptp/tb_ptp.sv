@@ -1751,6 +1751,117 @@ module tb_ptp #(
     check_eq("discards", evt_count[2], 1);
   endtask
 
+  // ref reset with the role left enabled
+  task automatic reset_enabled();
+    cycles(100);
+    model_on = 0;
+    reset_dut();
+    results_due.delete();
+    commit_due.delete();
+    commit_cycle.delete();
+    rec_expected.delete();
+    vpm_asm_init(ID_DUT, cfg_clock_id, cfg_port_num);
+    model_on = 1;
+    cycles(2);
+    if (!cfg_enable || master_valid || tlv_valid) fail("reset did not restart the slave");
+  endtask
+
+  // the first sync after a reset is taken whatever its sequenceId
+  task automatic test_sync_after_reset();
+    int epoch;
+    int first_seq[3] = '{16'h0000, 16'hFFFF, 16'h8000};
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+    exchange(16'h0005, epoch);
+    cycles(100);
+    check_eq("released before the reset", evt_count[1], 1);
+
+    foreach (first_seq[i]) begin
+      reset_enabled();
+      find_master(epoch);
+      exchange(first_seq[i], epoch);
+      cycles(100);
+      check_eq($sformatf("released after reset %0d", i), evt_count[1], i + 2);
+    end
+    check_eq("duplicate drops", drop_count[D_DUPLICATE], 0);
+    check_eq("sequence drops", drop_count[D_SEQUENCE], 0);
+  endtask
+
+  // far-end message with a chosen nanoseconds field
+  task automatic send_timestamped(int msg_type, int seq, bit [93:0] stamp, longint ns, int epoch);
+    begin_msg(msg_type, seq);
+    vpm_msg_set(ID_GEN, VPM_TS_SEC, stamp[93:46]);
+    vpm_msg_set(ID_GEN, VPM_TS_NS, ns);
+    case (msg_type)
+      M_SYNC: vpm_msg_set(ID_GEN, VPM_CORRECTION, 64'd77);
+      M_FUP: begin
+        vpm_msg_set(ID_GEN, VPM_CORRECTION, stamp[15:0]);
+        vpm_msg_set(ID_GEN, VPM_TYPE_SPECIFIC, epoch << 24);
+      end
+      M_DRESP: begin
+        vpm_msg_set(ID_GEN, VPM_CORRECTION, -longint'(stamp[15:0]));
+        vpm_msg_set(ID_GEN, VPM_TYPE_SPECIFIC, epoch << 24);
+        vpm_msg_set(ID_GEN, VPM_TARGET_CLOCK_ID, cfg_clock_id);
+        vpm_msg_set(ID_GEN, VPM_TARGET_PORT, cfg_port_num);
+      end
+      default: ;
+    endcase
+    send_built();
+  endtask
+
+  task automatic test_timestamp_range();
+    int epoch;
+    int accepted;
+    int malformed = 0;
+    int dseq;
+    tx_frame_t t;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+    accepted = evt_count[0];
+
+    // sync
+    send_timestamped(M_SYNC, 40, tod_now(), 1_000_000_000, epoch);
+    send_timestamped(M_SYNC, 41, tod_now(), 32'hFFFF_FFFF, epoch);
+    send_timestamped(M_SYNC, 42, tod_now(), 999_999_999, epoch);
+    malformed += 2;
+    wait_tx(T_DREQ, t, 500, 0, tx_found);
+    void'(decode(ID_PEER, t.data));
+    dseq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+
+    // follow_up
+    send_timestamped(M_FUP, 42, tod_plus(-(900 << 16)), 1_000_000_000, epoch);
+    send_timestamped(M_FUP, 42, tod_plus(-(900 << 16)), 999_999_999, epoch);
+    malformed++;
+
+    // delay_resp
+    send_timestamped(M_DRESP, dseq, tod_now(), 1_000_000_000, epoch);
+    send_timestamped(M_DRESP, dseq, tod_now(), 999_999_999, epoch);
+    malformed++;
+    cycles(100);
+    check_eq("slave accepts", evt_count[0] - accepted, 3);
+    check_eq("exchange with 999999999 ns released", evt_count[1], 1);
+
+    // delay_req in the master role
+    if (MASTER_EN != 0) begin
+      enable_role(1);
+      accepted = evt_count[0];
+      send_timestamped(M_DREQ, 60, tod_now(), 1_000_000_000, epoch);
+      send_timestamped(M_DREQ, 61, tod_now(), 999_999_999, epoch);
+      malformed++;
+      wait_tx(T_DRESP, t, 500, 0, tx_found);
+      void'(decode(ID_PEER, t.data));
+      check_eq("delay_resp answers the good delay_req", vpm_msg_get(ID_PEER, VPM_SEQ), 61);
+      cycles(20);
+      check_eq("master accepts", evt_count[0] - accepted, 1);
+    end
+
+    for (int i = 0; i < 15; i++)
+      check_eq($sformatf("drop reason %0d count", i), drop_count[i],
+               (i == D_MALFORMED) ? malformed : 0);
+  endtask
+
   // ------------------------------------------------------------------
 
   initial begin
@@ -1791,6 +1902,8 @@ module tb_ptp #(
       "release_wrap": test_release_wrap();
       "stamp_order": test_stamp_order();
       "no_dreq": test_no_dreq();
+      "sync_after_reset": test_sync_after_reset();
+      "timestamp_range": test_timestamp_range();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(20);
