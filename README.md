@@ -68,7 +68,7 @@ Verilator 5.052, slang, Yosys with read_slang, and the OpenROAD flow.
 | `make elab` | Yosys on both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | the C model's self-test and every bench in `dv/units` and `dv/top` |
 | `make mutants` | the planted faults of the units in `dv/mutants/ci_units` |
-| `make ci` | lint, elab, mutants and test (about 20 minutes on 8 cores, most of it in the two-node runs) |
+| `make ci` | lint, elab, mutants and test |
 | `make model` | the Murphi models of the exchange protocol (not in CI) |
 | `make synth` | OpenROAD flow synthesis for IHP SG13G2 and timing at both corners (not in CI, about 7 minutes) |
 | `make test-long` | the cold start at N = 2^14 (not in CI, about 12 minutes) |
@@ -90,7 +90,7 @@ N = 2^14, and the accuracy target at 2^14 runs on vp_dmtd alone.
 | coarse alignment after the first step | within +/-16 ns | -0.007 ns | `make test` (`two_node/e2e`) |
 | lock with no register write, then 200 beats of time offset | | lock in 386 beats, mean -2.1 ps, deviation 10.2 ps | `make test` (`two_node/noapb`) |
 | bad records reaching the servo over 10,000 exchanges with 5% faults | none | none: all 8,847 released records equal the model's, and every injected kind shows in its counter | `make test` (`single_node/robust`) |
-| planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 20 killed, 3 proved equivalent by eqy, 2 waived | `make mutants` |
+| planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 30 rows: 25 killed, 3 proved equivalent by eqy, 2 waived (reasons in `dv/mutants/waivers`) | `make mutants` |
 | cells, full default design | | 135,730 | `make synth` |
 | worst setup slack, slow corner | 0 or more | ref 7.55 ns, rx 11.01 ns, dmtd 10.36 ns | `make synth` |
 | worst hold slack before clock-tree synthesis | 0 or more | -0.203 ns, on output ports only | `make synth` |
@@ -117,6 +117,8 @@ N = 2^14, and the accuracy target at 2^14 runs on vp_dmtd alone.
     record 14.9 ns off the plant before lock, so no lock time is measured.
 - `make coverage`, `make formal` and `make pnr` are not built yet and fail
   when called.
+- `make ci` takes about 22 minutes on 8 cores, above the ten minutes
+  aimed at, mostly in the two-node runs.
 - The exchange protocol was model-checked after the vp_ptp RTL was written,
   not before. The three rules the models forced (M1 to M3 in
   `doc/design_review.rst`) are in the RTL and have their own runs. The models
