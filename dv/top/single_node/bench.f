@@ -25,5 +25,6 @@ dv/model/vp_model_osc.c
 dv/top/single_node/sn_zlib.c
 dv/top/single_node/sn_regs.c
 -CFLAGS -I../../../sw
+-CFLAGS -I../../../dv/lib
 dv/top/single_node/sn_pkg.sv
 dv/top/single_node/tb_single_node.sv
