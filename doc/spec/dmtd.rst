@@ -64,6 +64,10 @@ Port                  Dir  Width           Domain  Meaning
 ``rx_avg_epoch_o``    out  ``VP_EPOCH_W``  ref     link epoch of ``rx_avg_o``
 ``ext_avg_o``         out  ``AVG_W``       ref     averaged ext phase, four fraction bits
 ``ext_avg_valid_o``   out  1               ref     ``ext_avg_o`` may be used
+``rx_stamp_fine_o``   out  1               ref     the stamp phase is known (see Stamp phase)
+``rx_stamp_sel_o``    out  2               ref     capture choice, top two bits of the newest rx phase
+``rx_stamp_phase_o``  out  ``AVG_W + 2``   ref     stamp phase, signed, four fraction bits
+``rx_stamp_epoch_o``  out  ``VP_EPOCH_W``  ref     link epoch of the stamp phase
 ``dmtd_up_o``         out  1               ref     the dmtd domain is out of reset and delivering
 ====================  ===  ==============  ======  ======================================================
 
@@ -284,6 +288,74 @@ shown during the crossing:
 So ``rx_avg_valid_o`` falls one ref cycle after the link goes down, the helper
 unlocks or the epoch changes, and rises again only with a sample that carries
 2^k edges taken after the dmtd domain saw the new state.
+
+Stamp phase
+~~~~~~~~~~~
+
+vp_mac refines each receive stamp with the phase of the rx clock against the
+ref clock at the moment of the stamp. The average alone cannot give it: it is
+replaced once per block of 2^k edges, so at a stamp it describes the phase one
+to two blocks earlier, and while the two clocks are not syntonized the phase
+has moved on by then (about 5 ns per block at N = 2^10 and 20 ppm, and more
+than a cycle at N = 2^14). The ref side therefore keeps the newest usable rx
+sample and gives a stamp phase only while the phase is known to hold.
+
+The newest record is updated in the cycle of every ``smp_valid_o`` pulse:
+
+* a sample with ``smp_rx_ok_o`` high and neither ``smp_rx_slip_o`` nor
+  ``smp_ref_slip_o`` set becomes the newest record. It keeps
+  p = ``smp_rx_phase_o`` and the slope s = ``smp_rx_period_o`` -
+  ``smp_ref_period_o`` (signed, in tag steps per beat), and its age restarts
+  at zero;
+* a sample with ``smp_rx_ok_o`` high and either slip flag set marks the
+  newest record unusable until the next sample of the first kind;
+* a sample with ``smp_rx_ok_o`` low leaves the record and its age as they are.
+
+The age counts ref cycles since the newest record was taken and saturates.
+A reset of the ref side, a dmtd reset seen there (``dmtd_up_o`` low) and a
+fall of ``rx_avg_valid_o`` mark the record unusable.
+
+Let dev be ``rx_avg_o`` - 16 p taken modulo 16N as a two's complement value
+in [-8N, 8N). The stamp phase is known (``rx_stamp_fine_o`` high) in a cycle
+when all of the following held in the previous cycle:
+
+=====  ======================================================  ===========================
+Rule   Condition                                               At N = 2^10 / 2^14
+=====  ======================================================  ===========================
+F1     ``rx_avg_valid_o`` high                                 (link epoch current)
+F2     the newest record is usable and its age is at most 4N   4,096 / 65,536 ref cycles
+       ref cycles
+F3     \|s\| <= ``S_MAX`` = N/256 tag steps per beat           4 / 64 (3.8 ppm / 0.24 ppm)
+F4     \|dev\| <= ``D_MAX`` = N/4 (0.25 ns)                     256 / 4,096 average units
+=====  ======================================================  ===========================
+
+In that cycle ``rx_stamp_sel_o`` is the top two bits of p,
+``rx_stamp_phase_o`` is 16 p + dev, and ``rx_stamp_epoch_o`` is
+``rx_avg_epoch_o``, all from the previous cycle's values. The stamp phase is
+the average unwrapped about the newest sample, in units of 16 ns / 2^(LOG2+4)
+as ``rx_avg_o``. It ranges from -N/4 to 16N + N/4 - 1 and is measured from
+the rising ref edge that p is measured from, so it is slightly negative, or a
+little over 16 ns, when the average and the newest sample lie on opposite
+sides of the wrap. When ``rx_stamp_fine_o`` is low the three other outputs
+read zero.
+
+Bound. F3 limits the slope to N/256 tag steps, 0.0625 ns per beat at every N.
+The phase p was measured at an rx edge at most half a beat from its ref edge,
+and F2 limits the age to four beats, so the phase moves by at most
+4.6 x (N/256 + 2) phase steps between that edge and a stamp, with 2 steps for
+the jitter of the two periods: 0.43 ns at N = 2^10 and 0.30 ns at 2^14. A raw
+sample is within 50 ps of its edge (the first target), and F4 keeps the
+average within 0.25 ns of p. The stamp phase is therefore within 0.75 ns of
+the true phase at the stamp, and its top two bits choose a capture that is
+sampled at least 3.5 ns away from the counter change. The specification of
+the receive stamp in vp_mac states the stamp error that follows.
+
+F3 and F4 together hold only after the frequency has been pulled in. After a
+step of the slope the average needs about 2^k beats to come within F4, so at
+k = 4 a stamp is fine only while the slope has stayed within about N/600
+(1.6 ppm at N = 2^10, 0.1 ppm at N = 2^14) for a whole block. A slave that is
+not yet syntonized therefore makes only coarse stamps, and so does a master
+for the frames of such a slave.
 
 Configuration crossing
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -26,9 +26,10 @@ tod_sec_i             in   48          ref     time of day, seconds
 tod_ns_i              in   30          ref     time of day, ns
 tod_frac_i            in   16          ref     time of day, 2^-16 ns
 tod_step_epoch_i      in   8           ref     step epoch of the time of day
-dmtd_rx_avg_i         in   LOG2 + 4    ref     averaged rx-to-ref phase
-dmtd_rx_avg_valid_i   in   1           ref     ``dmtd_rx_avg_i`` is valid
-dmtd_rx_avg_epoch_i   in   8           ref     link epoch of the average
+dmtd_stamp_fine_i     in   1           ref     the stamp phase is known
+dmtd_stamp_sel_i      in   2           ref     capture choice
+dmtd_stamp_phase_i    in   LOG2 + 6    ref     signed stamp phase, four fraction bits
+dmtd_stamp_epoch_i    in   8           ref     link epoch of the stamp phase
 link_up_o             out  1           ref     link is up
 link_epoch_o          out  8           ref     count of link-ups, modulo 256
 link_bitslide_o       out  5           ref     bit slide latched at the last link-up
@@ -141,42 +142,51 @@ through two captures: one synchronizer clocked on the rising ref edge and one
 on the falling edge, each followed by change detection that latches the time
 of day. The falling-edge path assumes a 50% ref clock duty cycle. Let R be the
 last rising ref edge at or before the counter change, and phi the delay from
-R to the change, which ``dmtd_rx_avg_i`` gives as
-phi = ``dmtd_rx_avg_i`` x 16 ns / 2^(LOG2 + 4). The two top bits of
-``dmtd_rx_avg_i`` choose the capture, which is sampled at least 4 ns away from
-the counter change.
+R to the change. vp_dmtd gives phi as the stamp phase
+phi = ``dmtd_stamp_phase_i`` x 16 ns / 2^(LOG2 + 4), and the capture choice
+``dmtd_stamp_sel_i``, the top two bits of the newest rx phase, picks the
+capture that is sampled at least 3.5 ns away from the counter change (DDMTD
+phase detector, Stamp phase). Both are known only while
+``dmtd_stamp_fine_i`` is high.
 
-===========  ===========  ==========================  =====
-Top bits     phi          Capture used                C
-===========  ===========  ==========================  =====
-00           0 to 4 ns    falling edge, R + 8 ns      96 ns
-01, 10       4 to 12 ns   rising edge, R + 16 ns      96 ns
-11           12 to 16 ns  falling edge, R + 24 ns     112 ns
-coarse       unknown      rising edge                 96 ns
-===========  ===========  ==========================  =====
+===========  ==================  ==========================  =====
+Capture      phi of the newest   Capture used                C
+choice       sample
+===========  ==================  ==========================  =====
+00           0 to 4 ns           falling edge, R + 8 ns      96 ns
+01, 10       4 to 12 ns          rising edge, R + 16 ns      96 ns
+11           12 to 16 ns         falling edge, R + 24 ns     112 ns
+coarse       unknown             rising edge                 96 ns
+===========  ==================  ==========================  =====
 
 L is the time of day latched by the chosen capture. It is T(R) + 48 ns for
 the first three rows, T(R) + 64 ns for the fourth, when the time of day
-advances by exactly 16 ns per cycle. The stamp is computed in units of
-2^-16 ns as follows.
+advances by exactly 16 ns per cycle. Because the stamp phase is measured from
+the same R as the newest sample, it can be slightly negative in the first row
+or a little over 16 ns in the fourth, and it enters the stamp with its sign.
+The stamp is computed in units of 2^-16 ns as follows.
 
-#. ``mag = (C - 8 x (lane + 1)) x 2^16 - (coarse ? 0 : dmtd_rx_avg_i x 2^(16 - LOG2))``,
-   which lies between 80 ns and 104 ns less phi.
+#. ``mag = (C - 8 x (lane + 1)) x 2^16 - (coarse ? 0 : dmtd_stamp_phase_i x 2^(16 - LOG2))``,
+   with the stamp phase taken as a signed value, which lies between 80 ns and
+   104 ns less phi.
 #. ``sub = L.ns x 2^16 + L.frac - mag``.
 #. If ``sub`` is negative, the stamp is ``{L.sec - 1, sub / 2^16 + 10^9, sub mod 2^16}``,
    seconds modulo 2^48. Otherwise it is ``{L.sec, sub / 2^16, sub mod 2^16}``.
 
-Because ``dmtd_rx_avg_i`` truncates phi, a fine stamp lies between one
-average step (16 ns / 2^(LOG2 + 4)) below the true value and the true value,
-plus the error of the average itself. A frequency trim of the time of day
-adds at most four times the trim per cycle, because L is taken up to four
-cycles after R.
+A fine stamp is within 0.75 ns of the true value, the bound of the stamp
+phase, plus one average step (16 ns / 2^(LOG2 + 4)) for the truncation of
+phi. A frequency trim of the time of day adds at most four times the trim per
+cycle, because L is taken up to four cycles after R.
 
 ``rx_ts_coarse_o`` is high, and the phase term is left out, when
-``dmtd_rx_avg_valid_i`` is low or ``dmtd_rx_avg_epoch_i`` differs from
+``dmtd_stamp_fine_i`` is low or ``dmtd_stamp_epoch_i`` differs from
 ``link_epoch_o``. A coarse stamp is within 16 ns of the true value on either
-side. The phase inputs, ``rx_ts_step_epoch_o`` and ``rx_ts_link_epoch_o`` are
-all taken from the cycle in which L is latched.
+side. Coarse stamps are expected while the local clock is not syntonized to
+the far one: a slave makes only coarse receive stamps until its frequency has
+been pulled in, and a master makes coarse stamps of that slave's frames for
+the same time. The capture choice, the stamp phase, its fine flag and epoch,
+``rx_ts_step_epoch_o`` and ``rx_ts_link_epoch_o`` are all taken from the
+cycle in which L is latched.
 
 ``rx_ts_valid_o`` is high five cycles after the cycle in which L is latched.
 Timestamps come in SFD order, one per counted SFD, at up to one per cycle.
