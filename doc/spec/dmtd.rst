@@ -24,6 +24,10 @@ Parameter         Default  Meaning
 ``VP_EXTREF_EN``  1        0 removes the 10 MHz sampler and channel. The ext outputs
                            are then tied to zero and ``smp_ext_10m_i`` is unused.
 ``VP_DMTD_LOG2``  14       log2 of N, 10 to 14
+``VP_STAMP_STEP`` 156 x    largest change of the local DAC code over two per-beat
+                  2^(14 -  samples that leaves the stamp phase usable (rule F5),
+                  LOG2)    in codes. The default suits the reference VCXO of the
+                           testbench (about 1.5 ppb per code).
 ================  =======  =========================================================
 
 Ports
@@ -47,6 +51,7 @@ Port                  Dir  Width           Domain  Meaning
 ``link_up_i``         in   1               ref     link state from vp_mac
 ``link_epoch_i``      in   ``VP_EPOCH_W``  ref     link epoch from vp_mac
 ``hlp_locked_i``      in   1               ref     helper lock from vp_servo
+``loc_last_i``        in   ``VP_DAC_W``    ref     last code sent to the local DAC, from vp_osc
 ``smp_valid_o``       out  1               ref     one-cycle pulse per per-beat sample
 ``smp_ref_tag_o``     out  ``VP_TAG_W``    ref     tag of the ref edge of this sample
 ``smp_ref_period_o``  out  ``VP_PER_W``    ref     ref beat period
@@ -191,7 +196,8 @@ rx, ext      an edge paired since the previous sample has a period of all ones o
 
 The period check works on the channel's own edges, so jitter at any phase
 (including around the wrap) gives no slip. At N = 2^14 an rx clock 20 ppm off
-the ref clock gives a beat period 25 % away from the ref period, so every rx
+the ref clock gives a beat period about 25 % (at +20 ppm) or 49 % (at -20 ppm)
+away from the ref period, so every rx
 edge then carries a slip until the frequency has been pulled in. The first two
 ref samples and the first rx and ext edges after a dmtd reset carry slips,
 because their periods are all ones. With no signal on the 10 MHz input,
@@ -304,16 +310,19 @@ The newest record is updated in the cycle of every ``smp_valid_o`` pulse:
 
 * a sample with ``smp_rx_ok_o`` high and neither ``smp_rx_slip_o`` nor
   ``smp_ref_slip_o`` set becomes the newest record. It keeps
-  p = ``smp_rx_phase_o`` and the slope s = ``smp_rx_period_o`` -
-  ``smp_ref_period_o`` (signed, in tag steps per beat), and its age restarts
-  at zero;
+  p = ``smp_rx_phase_o``, the slope s = ``smp_rx_period_o`` -
+  ``smp_ref_period_o`` (signed, in tag steps per beat) and the code c =
+  ``loc_last_i``, and its age restarts at zero. The calm count becomes zero
+  when \|``loc_last_i`` - c of the previous newest record\| exceeds
+  ``VP_STAMP_STEP``, and otherwise counts up to 2;
 * a sample with ``smp_rx_ok_o`` high and either slip flag set marks the
   newest record unusable until the next sample of the first kind;
 * a sample with ``smp_rx_ok_o`` low leaves the record and its age as they are.
 
-The age counts ref cycles since the newest record was taken and saturates.
-A reset of the ref side, a dmtd reset seen there (``dmtd_up_o`` low) and a
-fall of ``rx_avg_valid_o`` mark the record unusable.
+The age counts ref cycles since the newest record was taken and saturates at
+3N + 1. A reset of the ref side, a dmtd reset seen there (``dmtd_up_o`` low)
+and a fall of ``rx_avg_valid_o`` mark the record unusable and set the calm
+count to zero.
 
 Let dev be ``rx_avg_o`` - 16 p taken modulo 16N as a two's complement value
 in [-8N, 8N). The stamp phase is known (``rx_stamp_fine_o`` high) in a cycle
@@ -323,10 +332,12 @@ when all of the following held in the previous cycle:
 Rule   Condition                                               At N = 2^10 / 2^14
 =====  ======================================================  ===========================
 F1     ``rx_avg_valid_o`` high                                 (link epoch current)
-F2     the newest record is usable and its age is at most 4N   4,096 / 65,536 ref cycles
+F2     the newest record is usable and its age is at most 3N   3,072 / 49,152 ref cycles
        ref cycles
 F3     \|s\| <= ``S_MAX`` = N/256 tag steps per beat           4 / 64 (3.8 ppm / 0.24 ppm)
 F4     \|dev\| <= ``D_MAX`` = N/4 (0.25 ns)                     256 / 4,096 average units
+F5     the calm count is 2 and \|``loc_last_i`` - c\| <=          2,496 / 156 codes (default)
+       ``VP_STAMP_STEP``
 =====  ======================================================  ===========================
 
 In that cycle ``rx_stamp_sel_o`` is the top two bits of p,
@@ -339,21 +350,39 @@ little over 16 ns, when the average and the newest sample lie on opposite
 sides of the wrap. When ``rx_stamp_fine_o`` is low the three other outputs
 read zero.
 
-Bound. F3 limits the slope to N/256 tag steps, 0.0625 ns per beat at every N.
-The phase p was measured at an rx edge at most half a beat from its ref edge,
-and F2 limits the age to four beats, so the phase moves by at most
-4.6 x (N/256 + 2) phase steps between that edge and a stamp, with 2 steps for
-the jitter of the two periods: 0.43 ns at N = 2^10 and 0.30 ns at 2^14. A raw
-sample is within 50 ps of its edge (the first target), and F4 keeps the
-average within 0.25 ns of p. The stamp phase is therefore within 0.75 ns of
-the true phase at the stamp, and its top two bits choose a capture that is
-sampled at least 3.5 ns away from the counter change. The specification of
-the receive stamp in vp_mac states the stamp error that follows.
+Bound. F3 limits the measured slope to N/256 tag steps per beat (0.0625 ns
+per beat at every N). The slope of a record is measured over the beat before
+it, so it cannot show a change of the local frequency made after that beat.
+F5 covers the changes made by this node: a load of the local DAC that moves
+the code by more than ``VP_STAMP_STEP`` from the code of the previous record
+makes the stamp phase unknown at once, and it stays unknown until the second
+record after the load, whose slope is measured wholly after it.
+``VP_STAMP_STEP`` is the code change that moves the slope by N/256 steps per
+beat, so while the stamp phase is known the true slope is at most
+2 x N/256 + 2 steps per beat, with 2 steps for the jitter of the two periods.
+
+The phase p was measured at an rx edge up to one beat before its record was
+taken, and F2 limits the age to three beats, so the phase moves by at most
+4 x (2 x N/256 + 2) phase steps between that edge and a stamp: 0.625 ns at
+N = 2^10 and 0.51 ns at 2^14. A raw sample is within 50 ps of its edge (the
+first target), and F4 keeps the average within 0.25 ns of p. The stamp phase
+is therefore within 1 ns of the true phase at the stamp, and the newest
+sample within 0.7 ns, so its top two bits choose a capture that is sampled
+at least 3.3 ns away from the counter change. The specification of the
+receive stamp in vp_mac states the stamp error that follows.
+
+A master cannot see the far node's DAC. Its stamps of a slave's frames hold
+this bound only while the slave's local code moves by less than
+``VP_STAMP_STEP`` over two beats, which the slave's SLEW register limits.
 
 F3 and F4 together hold only after the frequency has been pulled in. After a
 step of the slope the average needs about 2^k beats to come within F4, so at
-k = 4 a stamp is fine only while the slope has stayed within about N/600
-(1.6 ppm at N = 2^10, 0.1 ppm at N = 2^14) for a whole block. A slave that is
+k = 4 the first fine stamp needs the slope within about N/480 (2.0 ppm at
+N = 2^10, 0.13 ppm at N = 2^14) for a whole block. Before the phase loop
+closes, the frequency loop only holds the slope within FREQ_TOL, so fine
+stamps, and with them the records that acquisition waits for, need
+(2^k - 1)/2 x FREQ_TOL <= N/64, that is k <= 5 at N = 2^10 and k <= 8 at
+2^14 with the FREQ_TOL values of the servo specification. A slave that is
 not yet syntonized therefore makes only coarse stamps, and so does a master
 for the frames of such a slave.
 
@@ -382,8 +411,9 @@ Bits     Field     Meaning
 11:8     avg_log2  k, log2 of the averaging block
 =======  ========  ==================================================
 
-The hysteresis of the reset value (4) suits N = 2^10. At N = 2^14 with
-10 ps rms jitter it is too small, and the unit testbench uses 32 there.
+The reset value gives H = 32 and k = 4. A hysteresis of 4 is too small at
+N = 2^14 with 10 ps rms jitter, where the glitch window is about 60 samples
+wide.
 
 Resets
 ~~~~~~

@@ -141,29 +141,31 @@ An rx counter, incremented at E + 3 rx cycles, crosses to the ref domain
 through two captures: one synchronizer clocked on the rising ref edge and one
 on the falling edge, each followed by change detection that latches the time
 of day. The falling-edge path assumes a 50% ref clock duty cycle. Let R be the
-last rising ref edge at or before the counter change, and phi the delay from
-R to the change. vp_dmtd gives phi as the stamp phase
+rising ref edge that the stamp phase is measured from (the last rising ref
+edge at or before the counter change for a coarse stamp, and within the
+stamp phase's error of it for a fine one), and phi the delay from R to the
+change. vp_dmtd gives phi as the stamp phase
 phi = ``dmtd_stamp_phase_i`` x 16 ns / 2^(LOG2 + 4), and the capture choice
 ``dmtd_stamp_sel_i``, the top two bits of the newest rx phase, picks the
-capture that is sampled at least 3.5 ns away from the counter change (DDMTD
+capture that is sampled at least 3.3 ns away from the counter change (DDMTD
 phase detector, Stamp phase). Both are known only while
 ``dmtd_stamp_fine_i`` is high.
 
-===========  ==================  ==========================  =====
-Capture      phi of the newest   Capture used                C
+===========  ==================  ==========================  =====  ========
+Capture      phi of the newest   Capture used                C      L - T(R)
 choice       sample
-===========  ==================  ==========================  =====
-00           0 to 4 ns           falling edge, R + 8 ns      96 ns
-01, 10       4 to 12 ns          rising edge, R + 16 ns      96 ns
-11           12 to 16 ns         falling edge, R + 24 ns     112 ns
-coarse       unknown             rising edge                 96 ns
-===========  ==================  ==========================  =====
+===========  ==================  ==========================  =====  ========
+00           0 to 4 ns           falling edge, R + 8 ns      96 ns  48 ns
+01, 10       4 to 12 ns          rising edge, R + 16 ns      96 ns  48 ns
+11           12 to 16 ns         falling edge, R + 24 ns     112 ns 64 ns
+coarse       unknown             rising edge                 96 ns  48 ns
+===========  ==================  ==========================  =====  ========
 
-L is the time of day latched by the chosen capture. It is T(R) + 48 ns for
-the first three rows, T(R) + 64 ns for the fourth, when the time of day
-advances by exactly 16 ns per cycle. Because the stamp phase is measured from
-the same R as the newest sample, it can be slightly negative in the first row
-or a little over 16 ns in the fourth, and it enters the stamp with its sign.
+L is the time of day latched by the chosen capture, with L - T(R) as in the
+table when the time of day advances by exactly 16 ns per cycle. Because the
+stamp phase is measured from the same R as the newest sample, it can be
+slightly negative for choice 00 or a little over 16 ns for choice 11, and it
+enters the stamp with its sign.
 The stamp is computed in units of 2^-16 ns as follows.
 
 #. ``mag = (C - 8 x (lane + 1)) x 2^16 - (coarse ? 0 : dmtd_stamp_phase_i x 2^(16 - LOG2))``,
@@ -173,7 +175,7 @@ The stamp is computed in units of 2^-16 ns as follows.
 #. If ``sub`` is negative, the stamp is ``{L.sec - 1, sub / 2^16 + 10^9, sub mod 2^16}``,
    seconds modulo 2^48. Otherwise it is ``{L.sec, sub / 2^16, sub mod 2^16}``.
 
-A fine stamp is within 0.75 ns of the true value, the bound of the stamp
+A fine stamp is within 1 ns of the true value, the bound of the stamp
 phase, plus one average step (16 ns / 2^(LOG2 + 4)) for the truncation of
 phi. A frequency trim of the time of day adds at most four times the trim per
 cycle, because L is taken up to four cycles after R.
