@@ -1322,6 +1322,68 @@ static void test_cal(void)
         "a new bit slide recomputes the setpoint", NULL);
 }
 
+// cycle phase less the own trim of the cycles since the edge of t1
+
+static uint32_t trim_phase(vp_cal_cfg_t *cfg, const vp_rec_t *rec, int trim, int peer_trim,
+                           int peer_valid, int role_master)
+{
+  vp_cal_t cal;
+  vp_cal_out_t out;
+
+  cfg->trim = trim;
+  cfg->peer_trim = peer_trim;
+  cfg->peer_trim_valid = peer_valid;
+  cfg->role_master = role_master;
+  vp_cal_init(&cal, 10, 0);
+  vp_cal_record(&cal, cfg, rec, 0, &out);
+  return out.valid ? out.cycle_phase : 0xFFFFFFFFu;
+}
+
+static void test_cal_trim(void)
+{
+  vp_cal_cfg_t cfg;
+  vp_rec_t rec;
+  int64_t one_way = 3125ll << 20;
+  int64_t d = 0x1234;
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.median_n = 1;
+  cfg.outlier_bound = 655360;
+
+  // own time d ahead at the edge of t1 and 4000 cycles of 2^20 + 20 up to t3, so n = 4000
+  memset(&rec, 0, sizeof(rec));
+  rec.t1 = vp_ts_make(100, 123456784, 0);
+  rec.t2 = vp_ts_add_sub(rec.t1, one_way + d);
+  rec.t3 = vp_ts_add_sub(rec.t1, d + 4000 * ((1ll << 20) + 20));
+  rec.t4 = vp_ts_add_sub(rec.t3, one_way - d);
+  check(trim_phase(&cfg, &rec, 20, 0, 0, 0) == 0x1234, "own trim removed from the cycle phase",
+        NULL);
+  check(trim_phase(&cfg, &rec, 5, 15, 1, 0) == 0x1234, "a slave adds the valid peer trim", NULL);
+  check(trim_phase(&cfg, &rec, 5, 15, 1, 1) == 0x1234 + 4000 * 15,
+        "a master leaves the peer trim out", NULL);
+  check(trim_phase(&cfg, &rec, 5, 15, 0, 0) == 0x1234 + 4000 * 15,
+        "a peer trim not valid is left out", NULL);
+  check(trim_phase(&cfg, &rec, 0, 0, 0, 0) == ((0x1234 + 4000 * 20) & 0xFFFFF),
+        "no trim leaves the raw difference", NULL);
+
+  // 50 us each way and 1000 us between t2 and t3, so n = 65625 (1050 us)
+  rec = symmetric_record(50 * (1000ll << 16), 0, 1000 * (1000ll << 16));
+  check(trim_phase(&cfg, &rec, 0x00080064, 0, 0, 0) == 589913,
+        "trim clamped to 2^19 - 1 before the product", NULL);
+  check(trim_phase(&cfg, &rec, 0x7FFFFFFF, 0x7FFFFFFF, 1, 0) == 589913,
+        "33-bit trim sum clamps high", NULL);
+  check(trim_phase(&cfg, &rec, -0x80064, 0, 0, 0) == 524288, "trim clamped to -2^19", NULL);
+  check(trim_phase(&cfg, &rec, INT32_MIN, -1, 1, 0) == 524288, "33-bit trim sum clamps low",
+        NULL);
+
+  // cf_sm moves delay_ms to put t3 - t1 less the offset half a cycle short of 65625 cycles
+  rec.cf_sm = 1ll << 20;
+  check(trim_phase(&cfg, &rec, 1, 0, 0, 0) == 1048576 - 65625, "n rounds a half cycle up", NULL);
+  rec.cf_sm = (1ll << 20) + 2;
+  check(trim_phase(&cfg, &rec, 1, 0, 0, 0) == 1048576 - 65624,
+        "n rounds down just below half a cycle", NULL);
+}
+
 // exchange assembler
 
 static vp_codec_cfg_t asm_master;
@@ -1510,6 +1572,7 @@ int main(void)
   test_servo_master();
   test_codec();
   test_cal();
+  test_cal_trim();
   test_asm();
   test_tod();
   test_master_queue();

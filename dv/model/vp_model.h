@@ -252,6 +252,10 @@ typedef struct {
   uint32_t drx;
   uint32_t median_n;
   uint32_t outlier_bound;
+  int role_master;
+  int32_t trim;
+  int32_t peer_trim;
+  int peer_trim_valid;
 } vp_cal_cfg_t;
 
 typedef struct {
@@ -300,6 +304,7 @@ uint64_t vp_cal_ratio(int32_t alpha);
 uint32_t vp_cal_setpoint_of(int64_t delay_ms, int log2);
 void vp_cal_init(vp_cal_t *cal, int log2, int32_t alpha);
 void vp_cal_set_alpha(vp_cal_t *cal, int32_t alpha);
+uint32_t vp_cal_cycle_phase(const vp_cal_cfg_t *cfg, const vp_rec_t *rec, int64_t delay_ms);
 int vp_cal_record(vp_cal_t *cal, const vp_cal_cfg_t *cfg, const vp_rec_t *rec, uint32_t slide,
                   vp_cal_out_t *out);
 int vp_cal_slide(vp_cal_t *cal, const vp_cal_cfg_t *cfg, uint32_t slide);

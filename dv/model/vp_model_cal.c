@@ -56,6 +56,19 @@ static void history_push(vp_cal_t *cal, int64_t value)
   cal->history[cal->count++] = value;
 }
 
+// own time minus master time at the edge of t1, less the own trim of the n cycles up to t3
+uint32_t vp_cal_cycle_phase(const vp_cal_cfg_t *cfg, const vp_rec_t *rec, int64_t delay_ms)
+{
+  int64_t trim = vp_tod_inc(cfg->trim, cfg->peer_trim, cfg->peer_trim_valid, cfg->role_master) -
+                 (1ll << VP_CYCLE_SUB_W);
+  uint64_t since = (uint64_t)vp_ts_diff(rec->t3, rec->t2) + (uint64_t)delay_ms +
+                   (uint64_t)rec->cf_ms + (1ull << (VP_CYCLE_SUB_W - 1));
+  int64_t cycles = (int64_t)since >> VP_CYCLE_SUB_W;
+
+  return (uint32_t)((sub_of(rec->t3) - sub_of(rec->t1) - (uint64_t)cycles * (uint64_t)trim) &
+                    ((1u << VP_CYCLE_SUB_W) - 1));
+}
+
 int vp_cal_record(vp_cal_t *cal, const vp_cal_cfg_t *cfg, const vp_rec_t *rec, uint32_t slide,
                   vp_cal_out_t *out)
 {
@@ -127,7 +140,7 @@ int vp_cal_record(vp_cal_t *cal, const vp_cal_cfg_t *cfg, const vp_rec_t *rec, u
   out->fiber_mm = median;
   out->fiber_ms = fiber_ms;
   out->delay_ms = delay_ms;
-  out->cycle_phase = (uint32_t)((((sub_of(rec->t3)) - sub_of(rec->t1))) & 0xFFFFF);
+  out->cycle_phase = vp_cal_cycle_phase(cfg, rec, delay_ms);
   out->t2 = rec->t2;
   out->setpoint = vp_cal_setpoint_of(delay_ms, cal->log2);
 

@@ -18,6 +18,7 @@ typedef struct {
   vp_osc_t osc;
   vp_osc_cfg_t osc_cfg;
   vp_cal_t cal;
+  vp_cal_cfg_t cal_trim;
   vp_codec_cfg_t codec_cfg;
   vp_msg_t msg;
   vp_asm_t assembler;
@@ -275,6 +276,10 @@ int vpm_cal_record(int id, int dtx, int drx, int median_n, int outlier_bound,
   cfg.drx = (uint32_t)drx;
   cfg.median_n = (uint32_t)median_n;
   cfg.outlier_bound = (uint32_t)outlier_bound;
+  cfg.role_master = inst->cal_trim.role_master;
+  cfg.trim = inst->cal_trim.trim;
+  cfg.peer_trim = inst->cal_trim.peer_trim;
+  cfg.peer_trim_valid = inst->cal_trim.peer_trim_valid;
   memset(&rec, 0, sizeof(rec));
   rec.t1 = ts_in(t1);
   rec.t2 = ts_in(t2);
@@ -295,6 +300,17 @@ int vpm_cal_record(int id, int dtx, int drx, int median_n, int outlier_bound,
   *cycle_phase = (int)out.cycle_phase;
   *setpoint = (int)out.setpoint;
   return out.valid ? 1 : 0;
+}
+
+// trim inputs for the following records, zero until set
+void vpm_cal_trim(int id, int role_master, int trim, int peer_trim, int peer_trim_valid)
+{
+  vp_cal_cfg_t *cfg = &instance(id)->cal_trim;
+
+  cfg->role_master = role_master != 0;
+  cfg->trim = trim;
+  cfg->peer_trim = peer_trim;
+  cfg->peer_trim_valid = peer_trim_valid != 0;
 }
 
 int vpm_cal_slide(int id, int drx, int slide, int *setpoint)

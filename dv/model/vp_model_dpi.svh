@@ -102,6 +102,8 @@ import "DPI-C" function int vpm_cal_record(
   input int peer_slide, input int slide, output longint delay_ms, output longint fiber_mm,
   output longint offset_sec, output longint offset_sub, output int offset_large,
   output int cycle_phase, output int setpoint);
+import "DPI-C" function void vpm_cal_trim(input int id, input int role_master, input int trim,
+                                          input int peer_trim, input int peer_trim_valid);
 import "DPI-C" function int vpm_cal_slide(input int id, input int drx, input int slide,
                                           output int setpoint);
 
