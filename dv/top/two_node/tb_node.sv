@@ -31,6 +31,8 @@ module tb_node #(
     output wire        pps_o
 );
 
+  import vp_plant_pkg::*;
+
   `include "vp_regs.vh"
   `include "vp_pcap_dpi.svh"
 
@@ -282,6 +284,282 @@ module tb_node #(
       end
     end
   end
+
+  // time of day of every rising ref edge, read at the falling edge, for the record check
+  localparam int HISTORY = 16384;
+  localparam longint SUB_PER_SEC = 64'd1_000_000_000 * 64'd65536;
+  localparam longint NOMINAL_INC = 64'd1 << 20;
+
+  typedef logic signed [127:0] units_t;
+
+  longint history_rise[HISTORY];
+  units_t history_time[HISTORY];
+  bit     history_step[HISTORY];
+  longint history_count = 0;
+
+  function automatic units_t tod_units(input logic [93:0] ts);
+    return $signed({80'd0, ts[93:46]}) * $signed({64'd0, SUB_PER_SEC}) +
+        $signed({98'd0, ts[45:16]}) * 128'sd65536 + $signed({112'd0, ts[15:0]});
+  endfunction
+
+  always @(negedge clk_ref_o) begin
+    int     slot;
+    units_t now_time;
+    units_t advance;
+    slot = int'(history_count % HISTORY);
+    now_time = tod_units({u_top.tod_sec, u_top.tod_ns, u_top.tod_frac});
+    advance = history_count > 0 ? now_time - history_time[int'((history_count - 1) % HISTORY)] : 0;
+    history_rise[slot] = u_loc_vcxo.rise_fs;
+    history_time[slot] = now_time;
+    // a step, a set or a reset, so no increment leads into this edge
+    history_step[slot] = u_top.tod_stepped || history_count == 0 || advance < (NOMINAL_INC >> 1) ||
+        advance >= 3 * (NOMINAL_INC >> 1);
+    history_count++;
+  end
+
+  function automatic units_t history_at(input longint index);
+    return history_time[int'(index % HISTORY)];
+  endfunction
+
+  // last edge at or before the instant, -1 when the history no longer holds it
+  function automatic longint edge_before(input longint at_fs);
+    longint low;
+    longint high;
+    longint middle;
+    low  = history_count > HISTORY ? history_count - HISTORY : 0;
+    high = history_count - 1;
+    if (high < low || history_rise[int'(low % HISTORY)] > at_fs) return -1;
+    while (low < high) begin
+      middle = (low + high + 1) / 2;
+      if (history_rise[int'(middle % HISTORY)] <= at_fs) low = middle;
+      else high = middle - 1;
+    end
+    return low;
+  endfunction
+
+  // time of day at an instant, interpolated over the increment of its cycle
+  function automatic units_t time_at(input longint at_fs, input longint index);
+    longint span;
+    units_t inc;
+    span = 16_000_000;
+    inc  = NOMINAL_INC;
+    if (index + 1 < history_count && !history_step[int'((index + 1) % HISTORY)]) begin
+      span = history_rise[int'((index + 1) % HISTORY)] - history_rise[int'(index % HISTORY)];
+      inc  = history_at(index + 1) - history_at(index);
+    end
+    return history_at(index) + units_t'(longint'($itor(at_fs - history_rise[int'(index % HISTORY)]) *
+                                                   $itor(inc) / $itor(span)));
+  endfunction
+
+  // time of day at an instant on the scale of a later edge, for a step just after it
+  function automatic units_t time_back(input longint at_fs, input longint index);
+    return history_at(index) - units_t'(longint'($itor(history_rise[int'(index % HISTORY)] - at_fs) *
+                                                  $itor(NOMINAL_INC) / 16_000_000.0));
+  endfunction
+
+  // largest trim per cycle from the edge before an instant to count edges later
+  function automatic longint trim_near(input longint index, input int count);
+    longint worst;
+    units_t inc;
+    worst = 0;
+    for (longint k = index + 1; k <= index + count && k < history_count; k++) begin
+      if (history_step[int'(k % HISTORY)]) continue;
+      inc = history_at(k) - history_at(k - 1) - NOMINAL_INC;
+      if (inc < 0) inc = -inc;
+      if (longint'(inc) > worst) worst = longint'(inc);
+    end
+    return worst;
+  endfunction
+
+  function automatic longint step_after(input longint index, input int count);
+    for (longint k = index + 1; k <= index + count && k < history_count; k++)
+      if (history_step[int'(k % HISTORY)]) return k;
+    return -1;
+  endfunction
+
+  // start-of-frame delimiters on both sides of the node, named by message type and sequenceId
+  typedef struct {
+    longint at_fs;
+    units_t sent;
+    int     lane;
+    int     kind;
+    int     seq;
+    bit     good;
+  } sfd_t;
+
+  localparam int EVENTS = 256;
+
+  sfd_t   tx_sfds[$];
+  sfd_t   rx_sfds[$];
+  sfd_t   tx_open;
+  bit     tx_open_valid = 1'b0;
+  logic   [15:0] tx_last_word = '0;
+
+  always @(negedge clk_ref_o) begin
+    if (pcs_tx_en_o == 2'b11 && pcs_tx_data_o == 16'hD555 && tx_last_word == 16'h5555) begin
+      tx_open.at_fs = u_loc_vcxo.rise_fs;
+      tx_open.sent = tod_units({u_top.tod_sec, u_top.tod_ns, u_top.tod_frac}) + NOMINAL_INC;
+      tx_open.lane = 1;
+      tx_open_valid = 1'b1;
+    end
+    tx_last_word = pcs_tx_en_o == 2'b11 ? pcs_tx_data_o : 16'h0000;
+  end
+
+  always @(frame_sent) begin
+    if (tx_open_valid) begin
+      tx_open.kind = ptp_type();
+      tx_open.seq = ptp_seq();
+      tx_open.good = 1'b1;
+      tx_sfds.push_back(tx_open);
+      if (tx_sfds.size() > EVENTS) void'(tx_sfds.pop_front());
+      tx_open_valid = 1'b0;
+    end
+  end
+
+  function automatic logic [31:0] crc_octet(input logic [31:0] crc, input logic [7:0] octet);
+    crc = crc ^ {24'd0, octet};
+    for (int i = 0; i < 8; i++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB88320 : crc >> 1;
+    return crc;
+  endfunction
+
+  longint rx_last_fs = 0;
+  longint rx_prev_fs = 0;
+  logic   [7:0] rx_last_octet = '0;
+  bit     rx_last_dv = 1'b0;
+  bit     rx_in_frame = 1'b0;
+  sfd_t   rx_open;
+  byte    rx_octets[$];
+
+  task automatic rx_octet(input logic [7:0] octet, input bit dv);
+    logic [31:0] crc;
+    if (!rx_in_frame) return;
+    if (dv) begin
+      rx_octets.push_back(octet);
+      return;
+    end
+    rx_in_frame = 1'b0;
+    crc = 32'hFFFFFFFF;
+    foreach (rx_octets[i]) crc = crc_octet(crc, rx_octets[i]);
+    rx_open.good = crc == 32'hDEBB20E3 && rx_octets.size() >= 64;
+    rx_open.kind = rx_octets.size() > 14 ? int'(rx_octets[14]) & 4'hF : -1;
+    rx_open.seq = rx_octets.size() > 45 ? (int'(rx_octets[44]) & 8'hFF) << 8 | int'(rx_octets[45]) & 8'hFF : -1;
+    rx_sfds.push_back(rx_open);
+    if (rx_sfds.size() > EVENTS) void'(rx_sfds.pop_front());
+  endtask
+
+  // the sfd octet is launched at the rising edge before the one that samples it
+  always @(posedge clk_rx_i) begin
+    rx_prev_fs = rx_last_fs;
+    rx_last_fs = now_fs();
+    if (!rx_in_frame && pcs_rx_dv_i[0] && pcs_rx_data_i[7:0] == 8'hD5 && rx_last_dv &&
+        rx_last_octet == 8'h55) begin
+      rx_open.at_fs = rx_prev_fs;
+      rx_open.lane = 0;
+      rx_in_frame = 1'b1;
+      rx_octets.delete();
+      rx_octet(pcs_rx_data_i[15:8], pcs_rx_dv_i[1]);
+    end else if (!rx_in_frame && pcs_rx_dv_i == 2'b11 && pcs_rx_data_i == 16'hD555) begin
+      rx_open.at_fs = rx_prev_fs;
+      rx_open.lane = 1;
+      rx_in_frame = 1'b1;
+      rx_octets.delete();
+    end else begin
+      rx_octet(pcs_rx_data_i[7:0], pcs_rx_dv_i[0]);
+      rx_octet(pcs_rx_data_i[15:8], pcs_rx_dv_i[0] && pcs_rx_dv_i[1]);
+    end
+    rx_last_octet = pcs_rx_data_i[15:8];
+    rx_last_dv = pcs_rx_dv_i[1];
+  end
+
+  // receive stamps as the mac gives them
+  typedef struct {
+    logic [93:0] ts;
+    bit          coarse;
+  } rx_stamp_t;
+
+  rx_stamp_t rx_stamps[$];
+
+  always @(negedge clk_ref_o) begin
+    rx_stamp_t stamp;
+    if (u_top.rx_ts_valid) begin
+      stamp.ts = u_top.rx_ts;
+      stamp.coarse = u_top.rx_ts_coarse;
+      rx_stamps.push_back(stamp);
+      if (rx_stamps.size() > EVENTS) void'(rx_stamps.pop_front());
+    end
+  end
+
+  function automatic int find_stamp(input units_t value);
+    for (int i = rx_stamps.size() - 1; i >= 0; i--)
+      if (tod_units(rx_stamps[i].ts) == value) return i;
+    return -1;
+  endfunction
+
+  // the Delay_Req sent nearest to a time of day
+  function automatic int nearest_request(input units_t value);
+    int     best;
+    units_t distance;
+    units_t best_distance;
+    best = -1;
+    best_distance = 0;
+    foreach (tx_sfds[i]) begin
+      if (tx_sfds[i].kind != 4'h1) continue;
+      distance = tx_sfds[i].sent - value;
+      if (distance < 0) distance = -distance;
+      if (best < 0 || distance < best_distance) begin
+        best = i;
+        best_distance = distance;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int find_sfd(input bit receive, input int kind, input int seq);
+    if (receive) begin
+      for (int i = rx_sfds.size() - 1; i >= 0; i--)
+        if (rx_sfds[i].good && rx_sfds[i].kind == kind && rx_sfds[i].seq == seq) return i;
+    end else begin
+      for (int i = tx_sfds.size() - 1; i >= 0; i--)
+        if (tx_sfds[i].kind == kind && tx_sfds[i].seq == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  // local dac codes as the plant sees them
+  typedef struct {
+    longint at_fs;
+    int     code;
+  } code_change_t;
+
+  code_change_t code_log[$];
+
+  always @(loc_code) begin
+    code_change_t change;
+    change.at_fs = now_fs();
+    change.code = int'(loc_code);
+    code_log.push_back(change);
+    if (code_log.size() > 4096) void'(code_log.pop_front());
+  end
+
+  // largest move of the local code within any span of window_fs that ends in [from_fs, to_fs]
+  function automatic int code_move(input longint from_fs, input longint to_fs,
+                                   input longint window_fs);
+    int worst;
+    int move;
+    worst = 0;
+    for (int j = code_log.size() - 1; j > 0; j--) begin
+      if (code_log[j].at_fs > to_fs) continue;
+      if (code_log[j].at_fs < from_fs - window_fs) break;
+      for (int i = j - 1; i >= 0; i--) begin
+        move = code_log[j].code - code_log[i].code;
+        if (move < 0) move = -move;
+        if (move > worst) worst = move;
+        // the code in force at the start of the span is the last change before it
+        if (code_log[i].at_fs < code_log[j].at_fs - window_fs) break;
+      end
+    end
+    return worst;
+  endfunction
 
   // ptp fields of the last frame sent, offsets from the start of the message
   function automatic int ptp_octet(input int offset);

@@ -32,7 +32,6 @@ module tb_two_node;
   localparam real TARGET_STD_PS = 40.0;
   localparam real COARSE_PS = 16000.0;
   localparam real RECORD_TOLERANCE_PS = 400.0;
-  localparam real RECORD_ACQUIRE_PS = 8000.0;
   localparam real UI_PS = 800.0;
 
   // external reference with a pps every 0.8 ms, a multiple of the pps period
@@ -252,6 +251,208 @@ module tb_two_node;
     );
   endfunction
 
+  // a fine receive stamp is within 1 ns + 16 ns / 2^(LOG2+4) + 4 x trim per cycle, a transmit
+  // stamp is exact, so offset and delay are within (1 - R) B2 + R B4 and R (B2 + B4)
+  localparam longint STAMP_BOUND = 64'd65536 + (64'd1 << (16 - LOG2));
+  localparam int STAMP_STEP = 156 << (14 - LOG2);
+  localparam real RATIO = (1.0 + ALPHA) / (2.0 + ALPHA);
+
+  typedef logic signed [127:0] units_t;
+
+  real    stamp_worst_ps[4] = '{0.0, 0.0, 0.0, 0.0};
+  real    offset_worst_ps = 0.0;
+  real    delay_worst_ps = 0.0;
+  real    plant_worst_ps = 0.0;
+  longint records_free = 0;
+
+  function automatic units_t wide(input logic signed [63:0] value);
+    return units_t'(value);
+  endfunction
+
+  function automatic real units_ps(input units_t value);
+    return $itor(value) / UNITS_PER_PS;
+  endfunction
+
+  function automatic units_t lane_units(input int lane);
+    units_t value;
+    value = 128'sd524288;
+    if (lane != 0) value = 128'sd1048576;
+    return value;
+  endfunction
+
+  function automatic units_t magnitude(input units_t value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // time of the octet after the sfd, on the later scale when the time steps within 12 cycles
+  task automatic receive_truth(input bit at_master, input longint at_fs, input int lane,
+                               input units_t stamp, output units_t truth, output longint bound,
+                               output bit found);
+    longint index;
+    longint step;
+    units_t other;
+    index = at_master ? u_master.edge_before(at_fs) : u_slave.edge_before(at_fs);
+    found = index >= 0;
+    if (!found) return;
+    if (at_master) begin
+      truth = u_master.time_at(at_fs, index);
+      step  = u_master.step_after(index, 12);
+      other = step >= 0 ? u_master.time_back(at_fs, step) : truth;
+      bound = STAMP_BOUND + 4 * u_master.trim_near(index, 12);
+    end else begin
+      truth = u_slave.time_at(at_fs, index);
+      step  = u_slave.step_after(index, 12);
+      other = step >= 0 ? u_slave.time_back(at_fs, step) : truth;
+      bound = STAMP_BOUND + 4 * u_slave.trim_near(index, 12);
+    end
+    truth += lane_units(lane);
+    other += lane_units(lane);
+    if (magnitude(stamp - other) < magnitude(stamp - truth)) truth = other;
+  endtask
+
+  task automatic stamp_failure(input int seq, input string name, input units_t error,
+                               input longint bound);
+    $error("record %0d: %s is %0d units (%.1f ps) from the plant's truth, bound %0d units (%.1f ps)",
+           seq, name, error, units_ps(error), bound, $itor(bound) / UNITS_PER_PS);
+  endtask
+
+  task automatic check_record();
+    int     seq;
+    int     sync_tx;
+    int     sync_rx;
+    int     request_tx;
+    int     request_rx;
+    int     stamp_index;
+    int     moved;
+    bit     found;
+    bit     free_t4;
+    units_t stamp      [4];
+    units_t truth      [4];
+    units_t error      [4];
+    longint bound      [4];
+    units_t fixed;
+    units_t slave_at_t2;
+    units_t master_at_t2;
+    real    delay_record;
+    real    delay_true;
+    real    delay_plant;
+    real    offset_record;
+    real    offset_plant;
+    real    plant_ps;
+    real    limit_ps;
+    string  names      [4] = '{"t1", "t2", "t3", "t4"};
+
+    seq = int'(u_slave.u_top.rec_seq);
+    stamp[0] = u_slave.tod_units(u_slave.u_top.rec_t1) + wide($signed(u_slave.u_top.rec_cf_ms));
+    stamp[1] = u_slave.tod_units(u_slave.u_top.rec_t2);
+    stamp[2] = u_slave.tod_units(u_slave.u_top.rec_t3);
+    stamp[3] = u_slave.tod_units(u_slave.u_top.rec_t4) - wide($signed(u_slave.u_top.rec_cf_sm));
+
+    // the four frames at the phys
+    sync_tx = u_master.find_sfd(1'b0, 4'h0, seq);
+    sync_rx = u_slave.find_sfd(1'b1, 4'h0, seq);
+    request_tx = u_slave.nearest_request(stamp[2]);
+    request_rx = request_tx < 0 ? -1 :
+        u_master.find_sfd(1'b1, 4'h1, u_slave.tx_sfds[request_tx].seq);
+    if (sync_tx < 0 || sync_rx < 0 || request_tx < 0 || request_rx < 0) begin
+      $error("record %0d: frames not all seen (Sync sent %0d, received %0d, Delay_Req sent %0d, received %0d)",
+             seq, sync_tx >= 0, sync_rx >= 0, request_tx >= 0, request_rx >= 0);
+      return;
+    end
+
+    // no coarse receive stamp
+    stamp_index = u_slave.find_stamp(stamp[1]);
+    if (stamp_index < 0) $error("record %0d: t2 is no receive stamp of the slave", seq);
+    else if (u_slave.rx_stamps[stamp_index].coarse) $error("record %0d: t2 is a coarse stamp", seq);
+    stamp_index = u_master.find_stamp(stamp[3]);
+    if (stamp_index < 0) $error("record %0d: t4 is no receive stamp of the master", seq);
+    else if (u_master.rx_stamps[stamp_index].coarse) $error("record %0d: t4 is a coarse stamp", seq);
+
+    // each stamp against the time of its node at the sfd
+    truth[0] = u_master.tx_sfds[sync_tx].sent;
+    truth[2] = u_slave.tx_sfds[request_tx].sent;
+    bound[0] = 0;
+    bound[2] = 0;
+    receive_truth(1'b0, u_slave.rx_sfds[sync_rx].at_fs, u_slave.rx_sfds[sync_rx].lane, stamp[1],
+                  truth[1], bound[1], found);
+    if (found)
+      receive_truth(1'b1, u_master.rx_sfds[request_rx].at_fs, u_master.rx_sfds[request_rx].lane,
+                    stamp[3], truth[3], bound[3], found);
+    if (!found) begin
+      $error("record %0d: a receive sfd is older than the time of day history", seq);
+      return;
+    end
+
+    // the master's stamp of a slave frame holds only while the slave's code moves less than
+    // VP_STAMP_STEP over two beats
+    moved = u_slave.code_move(u_master.rx_sfds[request_rx].at_fs - longint'(5.0 * SAMPLE_PS * 1000.0),
+                              u_master.rx_sfds[request_rx].at_fs, longint'(2.0 * SAMPLE_PS * 1000.0));
+    free_t4 = moved >= STAMP_STEP;
+    if (free_t4) begin
+      records_free++;
+      $display("record %0d: slave code moved %0d codes over two beats before t4, t4 not held",
+               seq, moved);
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      error[i] = stamp[i] - truth[i];
+      if (i == 3 && free_t4) continue;
+      if (magnitude(error[i]) > bound[i]) stamp_failure(seq, names[i], error[i], bound[i]);
+      if ($itor(magnitude(error[i])) / UNITS_PER_PS > stamp_worst_ps[i])
+        stamp_worst_ps[i] = $itor(magnitude(error[i])) / UNITS_PER_PS;
+    end
+
+    // offset and one-way delay by the record arithmetic, unfiltered, against the plant's
+    fixed = wide($signed({32'd0, u_slave.u_top.rec_peer_dtx})) +
+        wide($signed({32'd0, u_slave.u_top.rec_peer_drx})) +
+        units_t'(u_slave.u_top.rec_peer_slide) * 128'sd52429 + units_t'(DTX) + units_t'(DRX) +
+        units_t'(u_slave.u_top.link_bitslide) * 128'sd52429;
+    delay_record = $itor(u_slave.u_top.rec_peer_dtx) + $itor(DRX) +
+        $itor(u_slave.u_top.link_bitslide) * 52429.0 +
+        RATIO * $itor(stamp[3] - stamp[0] - stamp[2] + stamp[1] - fixed);
+    delay_true = $itor(u_slave.u_top.rec_peer_dtx) + $itor(DRX) +
+        $itor(u_slave.u_top.link_bitslide) * 52429.0 +
+        RATIO * $itor(truth[3] - truth[0] - truth[2] + truth[1] - fixed);
+    offset_record = $itor(stamp[1] - stamp[0]) - delay_record;
+    slave_at_t2 = truth[1] - lane_units(u_slave.rx_sfds[sync_rx].lane);
+    master_at_t2 = u_master.time_at(
+        u_slave.rx_sfds[sync_rx].at_fs, u_master.edge_before(u_slave.rx_sfds[sync_rx].at_fs)
+    );
+    offset_plant = $itor(slave_at_t2 - master_at_t2);
+    delay_plant = $itor(master_at_t2 + lane_units(u_slave.rx_sfds[sync_rx].lane) - truth[0]);
+
+    // what exact stamps would still miss: the slave's drift over its residence, the master's
+    // rate over the fixed delays, the rounded UI
+    plant_ps = (delay_true - delay_plant) / UNITS_PER_PS;
+    if (plant_ps < 0.0) plant_ps = -plant_ps;
+    if (plant_ps > plant_worst_ps) plant_worst_ps = plant_ps;
+    if (free_t4) return;
+    limit_ps = ((1.0 - RATIO) * $itor(bound[1]) + RATIO * $itor(bound[3]) + 2.0) / UNITS_PER_PS +
+        plant_ps;
+    if ((offset_record - offset_plant) / UNITS_PER_PS > limit_ps ||
+        (offset_plant - offset_record) / UNITS_PER_PS > limit_ps)
+      $error("record %0d: offset %.1f ps, the plant has %.1f ps, bound %.1f ps", seq,
+             offset_record / UNITS_PER_PS, offset_plant / UNITS_PER_PS, limit_ps);
+    if ((offset_record - offset_plant) / UNITS_PER_PS > offset_worst_ps)
+      offset_worst_ps = (offset_record - offset_plant) / UNITS_PER_PS;
+    if ((offset_plant - offset_record) / UNITS_PER_PS > offset_worst_ps)
+      offset_worst_ps = (offset_plant - offset_record) / UNITS_PER_PS;
+    limit_ps = (RATIO * $itor(bound[1] + bound[3]) + 2.0) / UNITS_PER_PS + plant_ps;
+    if ((delay_record - delay_plant) / UNITS_PER_PS > limit_ps ||
+        (delay_plant - delay_record) / UNITS_PER_PS > limit_ps)
+      $error("record %0d: one-way delay %.1f ps, the plant has %.1f ps, bound %.1f ps", seq,
+             delay_record / UNITS_PER_PS, delay_plant / UNITS_PER_PS, limit_ps);
+    if ((delay_record - delay_plant) / UNITS_PER_PS > delay_worst_ps)
+      delay_worst_ps = (delay_record - delay_plant) / UNITS_PER_PS;
+    if ((delay_plant - delay_record) / UNITS_PER_PS > delay_worst_ps)
+      delay_worst_ps = (delay_plant - delay_record) / UNITS_PER_PS;
+    if ($test$plusargs("records"))
+      $display("record %0d: errors t2 %.1f ps, t4 %.1f ps, offset %.1f ps, delay %.1f ps, plant %.1f ps",
+               seq, units_ps(error[1]), units_ps(error[3]),
+               (offset_record - offset_plant) / UNITS_PER_PS,
+               (delay_record - delay_plant) / UNITS_PER_PS, plant_ps);
+  endtask
+
   always @(posedge s_clk_ref) begin
     if (rst_por_n && u_slave.u_top.rec_valid && u_slave.u_top.rec_ready) begin
       logic signed [63:0] delay_mm;
@@ -275,8 +476,7 @@ module tb_two_node;
       record_sum_ps += error_ps;
       if (error_ps < 0.0) error_ps = -error_ps;
       if (slave_lock_fs >= 0 && error_ps > record_worst_ps) record_worst_ps = error_ps;
-      // stamps lag the phase until the clocks are syntonized, so the first lock tightens the bound
-      if (error_ps > (slave_lock_fs < 0 ? RECORD_ACQUIRE_PS : RECORD_TOLERANCE_PS))
+      if (slave_lock_fs >= 0 && error_ps > RECORD_TOLERANCE_PS)
         $error(
             "record %0d: fiber round trip %.1f ps, the plant has %.1f ps",
             u_slave.u_top.rec_seq,
@@ -314,6 +514,7 @@ module tb_two_node;
             u_slave.u_top.rec_peer_slide,
             u_s2m.slide
         );
+      check_record();
       records_checked++;
     end
   end
@@ -486,13 +687,20 @@ module tb_two_node;
           records_checked,
           min_records
       );
-    if (records_checked > 0)
+    if (records_checked > 0) begin
       $display(
           "%0d records checked against the plant, mean error %.1f ps, worst %.1f ps after lock",
           records_checked,
           record_sum_ps / records_checked,
           record_worst_ps
       );
+      $display(
+          "stamps from the first record: worst t2 %.1f ps, t4 %.1f ps (bound %.1f ps), t1 %.1f ps, t3 %.1f ps",
+          stamp_worst_ps[1], stamp_worst_ps[3], $itor(STAMP_BOUND) / UNITS_PER_PS, stamp_worst_ps[0],
+          stamp_worst_ps[2]);
+      $display("worst offset error %.1f ps, one-way delay error %.1f ps, plant term %.1f ps, %0d t4 not held",
+               offset_worst_ps, delay_worst_ps, plant_worst_ps, records_free);
+    end
     $display("PASS %s at %.3f ms", test, ms(now_fs()));
     $finish;
   endtask
