@@ -1366,6 +1366,14 @@ static void test_cal_trim(void)
   check(trim_phase(&cfg, &rec, 0, 0, 0, 0) == ((0x1234 + 4000 * 20) & 0xFFFFF),
         "no trim leaves the raw difference", NULL);
 
+  // the fraction of t1 in cf_ms, of which only the low 20 bits count
+  rec.cf_ms = 0x30;
+  check(trim_phase(&cfg, &rec, 20, 0, 0, 0) == 0x1234 - 0x30, "cycle phase from t1 + cf_ms",
+        NULL);
+  rec.cf_ms = 0x30 + (5ll << 20);
+  check(trim_phase(&cfg, &rec, 0, 0, 0, 0) == 0x1234 + 4000 * 20 - 0x30,
+        "only the low 20 bits of cf_ms", NULL);
+
   // 50 us each way and 1000 us between t2 and t3, so n = 65625 (1050 us)
   rec = symmetric_record(50 * (1000ll << 16), 0, 1000 * (1000ll << 16));
   check(trim_phase(&cfg, &rec, 0x00080064, 0, 0, 0) == 589913,
@@ -1382,6 +1390,12 @@ static void test_cal_trim(void)
   rec.cf_sm = (1ll << 20) + 2;
   check(trim_phase(&cfg, &rec, 1, 0, 0, 0) == 1048576 - 65624,
         "n rounds down just below half a cycle", NULL);
+
+  // the same delay_ms with half a cycle moved into cf_ms, which n leaves out
+  rec.cf_ms = 1ll << 19;
+  rec.cf_sm = 1ll << 19;
+  check(trim_phase(&cfg, &rec, 1, 0, 0, 0) == 1048576 - 524288 - 65625, "cf_ms leaves n alone",
+        NULL);
 }
 
 // exchange assembler

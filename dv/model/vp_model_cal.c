@@ -56,16 +56,18 @@ static void history_push(vp_cal_t *cal, int64_t value)
   cal->history[cal->count++] = value;
 }
 
-// own time minus master time at the edge of t1, less the own trim of the n cycles up to t3
+// own time minus master time at the edge of the whole t1, less the own trim of the n cycles
+// from that edge to t3
 uint32_t vp_cal_cycle_phase(const vp_cal_cfg_t *cfg, const vp_rec_t *rec, int64_t delay_ms)
 {
   int64_t trim = vp_tod_inc(cfg->trim, cfg->peer_trim, cfg->peer_trim_valid, cfg->role_master) -
                  (1ll << VP_CYCLE_SUB_W);
   uint64_t since = (uint64_t)vp_ts_diff(rec->t3, rec->t2) + (uint64_t)delay_ms +
-                   (uint64_t)rec->cf_ms + (1ull << (VP_CYCLE_SUB_W - 1));
+                   (1ull << (VP_CYCLE_SUB_W - 1));
   int64_t cycles = (int64_t)since >> VP_CYCLE_SUB_W;
 
-  return (uint32_t)((sub_of(rec->t3) - sub_of(rec->t1) - (uint64_t)cycles * (uint64_t)trim) &
+  return (uint32_t)((sub_of(rec->t3) - sub_of(rec->t1) - (uint64_t)rec->cf_ms -
+                     (uint64_t)cycles * (uint64_t)trim) &
                     ((1u << VP_CYCLE_SUB_W) - 1));
 }
 
