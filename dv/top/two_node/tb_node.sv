@@ -292,9 +292,9 @@ module tb_node #(
 
   typedef logic signed [127:0] units_t;
 
-  longint history_rise[HISTORY];
-  units_t history_time[HISTORY];
-  bit     history_step[HISTORY];
+  longint history_rise      [HISTORY];
+  units_t history_time      [HISTORY];
+  bit     history_step      [HISTORY];
   longint history_count = 0;
 
   function automatic units_t tod_units(input logic [93:0] ts);
@@ -308,7 +308,7 @@ module tb_node #(
     units_t advance;
     slot = int'(history_count % HISTORY);
     now_time = tod_units({u_top.tod_sec, u_top.tod_ns, u_top.tod_frac});
-    advance = history_count > 0 ? now_time - history_time[int'((history_count - 1) % HISTORY)] : 0;
+    advance = history_count > 0 ? now_time - history_time[int'((history_count-1)%HISTORY)] : 0;
     history_rise[slot] = u_loc_vcxo.rise_fs;
     history_time[slot] = now_time;
     // a step, a set or a reset, so no increment leads into this edge
@@ -318,7 +318,7 @@ module tb_node #(
   end
 
   function automatic units_t history_at(input longint index);
-    return history_time[int'(index % HISTORY)];
+    return history_time[int'(index%HISTORY)];
   endfunction
 
   // last edge at or before the instant, -1 when the history no longer holds it
@@ -328,10 +328,10 @@ module tb_node #(
     longint middle;
     low  = history_count > HISTORY ? history_count - HISTORY : 0;
     high = history_count - 1;
-    if (high < low || history_rise[int'(low % HISTORY)] > at_fs) return -1;
+    if (high < low || history_rise[int'(low%HISTORY)] > at_fs) return -1;
     while (low < high) begin
       middle = (low + high + 1) / 2;
-      if (history_rise[int'(middle % HISTORY)] <= at_fs) low = middle;
+      if (history_rise[int'(middle%HISTORY)] <= at_fs) low = middle;
       else high = middle - 1;
     end
     return low;
@@ -339,22 +339,23 @@ module tb_node #(
 
   // time of day at an instant, interpolated over the increment of its cycle
   function automatic units_t time_at(input longint at_fs, input longint index);
-    longint span;
-    units_t inc;
-    span = 16_000_000;
-    inc  = NOMINAL_INC;
-    if (index + 1 < history_count && !history_step[int'((index + 1) % HISTORY)]) begin
-      span = history_rise[int'((index + 1) % HISTORY)] - history_rise[int'(index % HISTORY)];
-      inc  = history_at(index + 1) - history_at(index);
+    longint start;
+    real    span;
+    real    inc;
+    start = history_rise[int'(index%HISTORY)];
+    span  = 16_000_000.0;
+    inc   = $itor(NOMINAL_INC);
+    if (index + 1 < history_count && !history_step[int'((index+1)%HISTORY)]) begin
+      span = $itor(history_rise[int'((index+1)%HISTORY)] - start);
+      inc  = $itor(history_at(index + 1) - history_at(index));
     end
-    return history_at(index) + units_t'(longint'($itor(at_fs - history_rise[int'(index % HISTORY)]) *
-                                                   $itor(inc) / $itor(span)));
+    return history_at(index) + units_t'(longint'($itor(at_fs - start) * inc / span));
   endfunction
 
   // time of day at an instant on the scale of a later edge, for a step just after it
   function automatic units_t time_back(input longint at_fs, input longint index);
-    return history_at(index) - units_t'(longint'($itor(history_rise[int'(index % HISTORY)] - at_fs) *
-                                                  $itor(NOMINAL_INC) / 16_000_000.0));
+    return history_at(index) - units_t'(longint'($itor(history_rise[int'(index%HISTORY)] - at_fs) *
+                                                 $itor(NOMINAL_INC) / 16_000_000.0));
   endfunction
 
   // largest trim per cycle from the edge before an instant to count edges later
@@ -363,7 +364,7 @@ module tb_node #(
     units_t inc;
     worst = 0;
     for (longint k = index + 1; k <= index + count && k < history_count; k++) begin
-      if (history_step[int'(k % HISTORY)]) continue;
+      if (history_step[int'(k%HISTORY)]) continue;
       inc = history_at(k) - history_at(k - 1) - NOMINAL_INC;
       if (inc < 0) inc = -inc;
       if (longint'(inc) > worst) worst = longint'(inc);
@@ -373,7 +374,7 @@ module tb_node #(
 
   function automatic longint step_after(input longint index, input int count);
     for (longint k = index + 1; k <= index + count && k < history_count; k++)
-      if (history_step[int'(k % HISTORY)]) return k;
+    if (history_step[int'(k%HISTORY)]) return k;
     return -1;
   endfunction
 
@@ -389,17 +390,17 @@ module tb_node #(
 
   localparam int EVENTS = 256;
 
-  sfd_t   tx_sfds[$];
-  sfd_t   rx_sfds[$];
-  sfd_t   tx_open;
-  bit     tx_open_valid = 1'b0;
-  logic   [15:0] tx_last_word = '0;
+  sfd_t        tx_sfds              [$];
+  sfd_t        rx_sfds              [$];
+  sfd_t        tx_open;
+  bit          tx_open_valid = 1'b0;
+  logic [15:0] tx_last_word = '0;
 
   always @(negedge clk_ref_o) begin
     if (pcs_tx_en_o == 2'b11 && pcs_tx_data_o == 16'hD555 && tx_last_word == 16'h5555) begin
       tx_open.at_fs = u_loc_vcxo.rise_fs;
-      tx_open.sent = tod_units({u_top.tod_sec, u_top.tod_ns, u_top.tod_frac}) + NOMINAL_INC;
-      tx_open.lane = 1;
+      tx_open.sent  = tod_units({u_top.tod_sec, u_top.tod_ns, u_top.tod_frac}) + NOMINAL_INC;
+      tx_open.lane  = 1;
       tx_open_valid = 1'b1;
     end
     tx_last_word = pcs_tx_en_o == 2'b11 ? pcs_tx_data_o : 16'h0000;
@@ -408,7 +409,7 @@ module tb_node #(
   always @(frame_sent) begin
     if (tx_open_valid) begin
       tx_open.kind = ptp_type();
-      tx_open.seq = ptp_seq();
+      tx_open.seq  = ptp_seq();
       tx_open.good = 1'b1;
       tx_sfds.push_back(tx_open);
       if (tx_sfds.size() > EVENTS) void'(tx_sfds.pop_front());
@@ -422,13 +423,13 @@ module tb_node #(
     return crc;
   endfunction
 
-  longint rx_last_fs = 0;
-  longint rx_prev_fs = 0;
+  longint       rx_last_fs = 0;
+  longint       rx_prev_fs = 0;
   logic   [7:0] rx_last_octet = '0;
-  bit     rx_last_dv = 1'b0;
-  bit     rx_in_frame = 1'b0;
-  sfd_t   rx_open;
-  byte    rx_octets[$];
+  bit           rx_last_dv = 1'b0;
+  bit           rx_in_frame = 1'b0;
+  sfd_t         rx_open;
+  byte          rx_octets          [$];
 
   task automatic rx_octet(input logic [7:0] octet, input bit dv);
     logic [31:0] crc;
@@ -454,14 +455,14 @@ module tb_node #(
     if (!rx_in_frame && pcs_rx_dv_i[0] && pcs_rx_data_i[7:0] == 8'hD5 && rx_last_dv &&
         rx_last_octet == 8'h55) begin
       rx_open.at_fs = rx_prev_fs;
-      rx_open.lane = 0;
-      rx_in_frame = 1'b1;
+      rx_open.lane  = 0;
+      rx_in_frame   = 1'b1;
       rx_octets.delete();
       rx_octet(pcs_rx_data_i[15:8], pcs_rx_dv_i[1]);
     end else if (!rx_in_frame && pcs_rx_dv_i == 2'b11 && pcs_rx_data_i == 16'hD555) begin
       rx_open.at_fs = rx_prev_fs;
-      rx_open.lane = 1;
-      rx_in_frame = 1'b1;
+      rx_open.lane  = 1;
+      rx_in_frame   = 1'b1;
       rx_octets.delete();
     end else begin
       rx_octet(pcs_rx_data_i[7:0], pcs_rx_dv_i[0]);
@@ -491,7 +492,7 @@ module tb_node #(
 
   function automatic int find_stamp(input units_t value);
     for (int i = rx_stamps.size() - 1; i >= 0; i--)
-      if (tod_units(rx_stamps[i].ts) == value) return i;
+    if (tod_units(rx_stamps[i].ts) == value) return i;
     return -1;
   endfunction
 
@@ -517,10 +518,10 @@ module tb_node #(
   function automatic int find_sfd(input bit receive, input int kind, input int seq);
     if (receive) begin
       for (int i = rx_sfds.size() - 1; i >= 0; i--)
-        if (rx_sfds[i].good && rx_sfds[i].kind == kind && rx_sfds[i].seq == seq) return i;
+      if (rx_sfds[i].good && rx_sfds[i].kind == kind && rx_sfds[i].seq == seq) return i;
     end else begin
       for (int i = tx_sfds.size() - 1; i >= 0; i--)
-        if (tx_sfds[i].kind == kind && tx_sfds[i].seq == seq) return i;
+      if (tx_sfds[i].kind == kind && tx_sfds[i].seq == seq) return i;
     end
     return -1;
   endfunction
@@ -536,7 +537,7 @@ module tb_node #(
   always @(loc_code) begin
     code_change_t change;
     change.at_fs = now_fs();
-    change.code = int'(loc_code);
+    change.code  = int'(loc_code);
     code_log.push_back(change);
     if (code_log.size() > 4096) void'(code_log.pop_front());
   end

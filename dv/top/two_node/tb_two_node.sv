@@ -312,8 +312,9 @@ module tb_two_node;
 
   task automatic stamp_failure(input int seq, input string name, input units_t error,
                                input longint bound);
-    $error("record %0d: %s is %0d units (%.1f ps) from the plant's truth, bound %0d units (%.1f ps)",
-           seq, name, error, units_ps(error), bound, $itor(bound) / UNITS_PER_PS);
+    $error(
+        "record %0d: %s is %0d units (%.1f ps) from the plant's truth, bound %0d units (%.1f ps)",
+        seq, name, error, units_ps(error), bound, $itor(bound) / UNITS_PER_PS);
   endtask
 
   task automatic check_record();
@@ -326,10 +327,10 @@ module tb_two_node;
     int     moved;
     bit     found;
     bit     free_t4;
-    units_t stamp      [4];
-    units_t truth      [4];
-    units_t error      [4];
-    longint bound      [4];
+    units_t stamp         [4];
+    units_t truth         [4];
+    units_t error         [4];
+    longint bound         [4];
     units_t fixed;
     units_t slave_at_t2;
     units_t master_at_t2;
@@ -340,7 +341,7 @@ module tb_two_node;
     real    offset_plant;
     real    plant_ps;
     real    limit_ps;
-    string  names      [4] = '{"t1", "t2", "t3", "t4"};
+    string  names         [4] = '{"t1", "t2", "t3", "t4"};
 
     seq = int'(u_slave.u_top.rec_seq);
     stamp[0] = u_slave.tod_units(u_slave.u_top.rec_t1) + wide($signed(u_slave.u_top.rec_cf_ms));
@@ -355,8 +356,9 @@ module tb_two_node;
     request_rx = request_tx < 0 ? -1 :
         u_master.find_sfd(1'b1, 4'h1, u_slave.tx_sfds[request_tx].seq);
     if (sync_tx < 0 || sync_rx < 0 || request_tx < 0 || request_rx < 0) begin
-      $error("record %0d: frames not all seen (Sync sent %0d, received %0d, Delay_Req sent %0d, received %0d)",
-             seq, sync_tx >= 0, sync_rx >= 0, request_tx >= 0, request_rx >= 0);
+      $error(
+          "record %0d: frames not all seen (Sync sent %0d, received %0d, Delay_Req sent %0d, received %0d)",
+          seq, sync_tx >= 0, sync_rx >= 0, request_tx >= 0, request_rx >= 0);
       return;
     end
 
@@ -366,7 +368,8 @@ module tb_two_node;
     else if (u_slave.rx_stamps[stamp_index].coarse) $error("record %0d: t2 is a coarse stamp", seq);
     stamp_index = u_master.find_stamp(stamp[3]);
     if (stamp_index < 0) $error("record %0d: t4 is no receive stamp of the master", seq);
-    else if (u_master.rx_stamps[stamp_index].coarse) $error("record %0d: t4 is a coarse stamp", seq);
+    else if (u_master.rx_stamps[stamp_index].coarse)
+      $error("record %0d: t4 is a coarse stamp", seq);
 
     // each stamp against the time of its node at the sfd
     truth[0] = u_master.tx_sfds[sync_tx].sent;
@@ -385,13 +388,16 @@ module tb_two_node;
 
     // the master's stamp of a slave frame holds only while the slave's code moves less than
     // VP_STAMP_STEP over two beats
-    moved = u_slave.code_move(u_master.rx_sfds[request_rx].at_fs - longint'(5.0 * SAMPLE_PS * 1000.0),
-                              u_master.rx_sfds[request_rx].at_fs, longint'(2.0 * SAMPLE_PS * 1000.0));
+    moved = u_slave.code_move(
+        u_master.rx_sfds[request_rx].at_fs - longint'(5.0 * SAMPLE_PS * 1000.0),
+        u_master.rx_sfds[request_rx].at_fs,
+        longint'(2.0 * SAMPLE_PS * 1000.0)
+    );
     free_t4 = moved >= STAMP_STEP;
     if (free_t4) begin
       records_free++;
-      $display("record %0d: slave code moved %0d codes over two beats before t4, t4 not held",
-               seq, moved);
+      $display("record %0d: slave code moved %0d codes over two beats before t4, t4 not held", seq,
+               moved);
     end
 
     for (int i = 0; i < 4; i++) begin
@@ -410,14 +416,12 @@ module tb_two_node;
     delay_record = $itor(u_slave.u_top.rec_peer_dtx) + $itor(DRX) +
         $itor(u_slave.u_top.link_bitslide) * 52429.0 +
         RATIO * $itor(stamp[3] - stamp[0] - stamp[2] + stamp[1] - fixed);
-    delay_true = $itor(u_slave.u_top.rec_peer_dtx) + $itor(DRX) +
-        $itor(u_slave.u_top.link_bitslide) * 52429.0 +
-        RATIO * $itor(truth[3] - truth[0] - truth[2] + truth[1] - fixed);
+    delay_true = $itor(u_slave.u_top.rec_peer_dtx) + $itor(DRX) + $itor(u_slave.u_top.link_bitslide)
+        * 52429.0 + RATIO * $itor(truth[3] - truth[0] - truth[2] + truth[1] - fixed);
     offset_record = $itor(stamp[1] - stamp[0]) - delay_record;
     slave_at_t2 = truth[1] - lane_units(u_slave.rx_sfds[sync_rx].lane);
-    master_at_t2 = u_master.time_at(
-        u_slave.rx_sfds[sync_rx].at_fs, u_master.edge_before(u_slave.rx_sfds[sync_rx].at_fs)
-    );
+    master_at_t2 = u_master.time_at(u_slave.rx_sfds[sync_rx].at_fs,
+                                    u_master.edge_before(u_slave.rx_sfds[sync_rx].at_fs));
     offset_plant = $itor(slave_at_t2 - master_at_t2);
     delay_plant = $itor(master_at_t2 + lane_units(u_slave.rx_sfds[sync_rx].lane) - truth[0]);
 
@@ -431,8 +435,13 @@ module tb_two_node;
         plant_ps;
     if ((offset_record - offset_plant) / UNITS_PER_PS > limit_ps ||
         (offset_plant - offset_record) / UNITS_PER_PS > limit_ps)
-      $error("record %0d: offset %.1f ps, the plant has %.1f ps, bound %.1f ps", seq,
-             offset_record / UNITS_PER_PS, offset_plant / UNITS_PER_PS, limit_ps);
+      $error(
+          "record %0d: offset %.1f ps, the plant has %.1f ps, bound %.1f ps",
+          seq,
+          offset_record / UNITS_PER_PS,
+          offset_plant / UNITS_PER_PS,
+          limit_ps
+      );
     if ((offset_record - offset_plant) / UNITS_PER_PS > offset_worst_ps)
       offset_worst_ps = (offset_record - offset_plant) / UNITS_PER_PS;
     if ((offset_plant - offset_record) / UNITS_PER_PS > offset_worst_ps)
@@ -440,17 +449,31 @@ module tb_two_node;
     limit_ps = (RATIO * $itor(bound[1] + bound[3]) + 2.0) / UNITS_PER_PS + plant_ps;
     if ((delay_record - delay_plant) / UNITS_PER_PS > limit_ps ||
         (delay_plant - delay_record) / UNITS_PER_PS > limit_ps)
-      $error("record %0d: one-way delay %.1f ps, the plant has %.1f ps, bound %.1f ps", seq,
-             delay_record / UNITS_PER_PS, delay_plant / UNITS_PER_PS, limit_ps);
+      $error(
+          "record %0d: one-way delay %.1f ps, the plant has %.1f ps, bound %.1f ps",
+          seq,
+          delay_record / UNITS_PER_PS,
+          delay_plant / UNITS_PER_PS,
+          limit_ps
+      );
     if ((delay_record - delay_plant) / UNITS_PER_PS > delay_worst_ps)
       delay_worst_ps = (delay_record - delay_plant) / UNITS_PER_PS;
     if ((delay_plant - delay_record) / UNITS_PER_PS > delay_worst_ps)
       delay_worst_ps = (delay_plant - delay_record) / UNITS_PER_PS;
     if ($test$plusargs("records"))
-      $display("record %0d: errors t2 %.1f ps, t4 %.1f ps, offset %.1f ps, delay %.1f ps, plant %.1f ps",
-               seq, units_ps(error[1]), units_ps(error[3]),
-               (offset_record - offset_plant) / UNITS_PER_PS,
-               (delay_record - delay_plant) / UNITS_PER_PS, plant_ps);
+      $display(
+          "record %0d: errors t2 %.1f ps, t4 %.1f ps, offset %.1f ps, delay %.1f ps, plant %.1f ps",
+          seq,
+          units_ps(
+              error[1]
+          ),
+          units_ps(
+              error[3]
+          ),
+          (offset_record - offset_plant) / UNITS_PER_PS,
+          (delay_record - delay_plant) / UNITS_PER_PS,
+          plant_ps
+      );
   endtask
 
   always @(posedge s_clk_ref) begin
@@ -690,16 +713,14 @@ module tb_two_node;
     if (records_checked > 0) begin
       $display(
           "%0d records checked against the plant, mean error %.1f ps, worst %.1f ps after lock",
-          records_checked,
-          record_sum_ps / records_checked,
-          record_worst_ps
-      );
+          records_checked, record_sum_ps / records_checked, record_worst_ps);
       $display(
           "stamps from the first record: worst t2 %.1f ps, t4 %.1f ps (bound %.1f ps), t1 %.1f ps, t3 %.1f ps",
-          stamp_worst_ps[1], stamp_worst_ps[3], $itor(STAMP_BOUND) / UNITS_PER_PS, stamp_worst_ps[0],
-          stamp_worst_ps[2]);
-      $display("worst offset error %.1f ps, one-way delay error %.1f ps, plant term %.1f ps, %0d t4 not held",
-               offset_worst_ps, delay_worst_ps, plant_worst_ps, records_free);
+          stamp_worst_ps[1], stamp_worst_ps[3], $itor(STAMP_BOUND) / UNITS_PER_PS,
+          stamp_worst_ps[0], stamp_worst_ps[2]);
+      $display(
+          "worst offset error %.1f ps, one-way delay error %.1f ps, plant term %.1f ps, %0d t4 not held",
+          offset_worst_ps, delay_worst_ps, plant_worst_ps, records_free);
     end
     $display("PASS %s at %.3f ms", test, ms(now_fs()));
     $finish;
