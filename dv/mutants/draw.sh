@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh COUNT SEED >> dv/mutants/mutants.tsv
+# usage: dv/mutants/draw.sh COUNT SEED [UNIT] >> dv/mutants/mutants.tsv
 # draws COUNT new rtl lines with shuf, half in control logic and half in
-# datapath, from the unit files, skipping lines already in the table, and
-# picks each line's fault from the fixed operator list below (first match)
+# datapath, from the unit files (or only from UNIT's files), skipping lines
+# already in the table, and picks each line's fault from the fixed operator
+# list below (first match)
 set -euo pipefail
 count=${1:?count}
 seed=${2:?seed}
+unit=${3:-}
 table=dv/mutants/mutants.tsv
 half=$((count / 2))
 
@@ -28,7 +30,10 @@ operators=$(printf '%s\t%s\t%s\n' \
   ' ~' ' ' inv-drop)
 
 candidates() {
-  for file in rtl/vp_*.v; do
+  local files=(rtl/vp_*.v)
+  [ -n "$unit" ] && files=(rtl/vp_"$unit".v rtl/vp_"$unit"_*.v)
+  for file in "${files[@]}"; do
+    [ -f "$file" ] || continue
     [ "$file" = rtl/vp_top.v ] && continue
     awk -v f="$file" '
       /^[[:space:]]*\/\// { next }
