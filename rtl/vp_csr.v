@@ -192,7 +192,6 @@ module vp_csr #(
   localparam [0:0] EXTREF_BUILD = (VP_EXTREF_EN != 0);
   localparam integer COUNTER_SPAN = VP_CNT_NUM * STRB_W;
   localparam [VP_APB_AW-1:0] COUNTER_END = VP_REG_COUNTER_BASE + COUNTER_SPAN[VP_APB_AW-1:0];
-  localparam [VP_BUILD_LOG2_W-1:0] BUILD_LOG2 = VP_DMTD_LOG2[VP_BUILD_LOG2_W-1:0];
 
   input wire clk_ref_i;
   input wire rst_ref_n_i;
@@ -317,10 +316,7 @@ module vp_csr #(
   input wire [VP_SEC_W-1:0] st_tod_sec_i;
   input wire [VP_NS_W-1:0] st_tod_ns_i;
   input wire [VP_FRAC_W-1:0] st_tod_frac_i;
-  // the capture is good to one ref cycle, so the fraction is not reported
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [VP_TS_W-1:0] st_ext_pps_ts_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [AVG_W-1:0] st_rx_avg_i;
   input wire [AVG_W-1:0] st_ext_avg_i;
   input wire [VP_PER_W-1:0] st_ref_period_i;
@@ -344,8 +340,8 @@ module vp_csr #(
   wire                         wr_any;
   wire [           WORD_W-1:0] wr_word;
   wire [       VP_IRQ_NUM-1:0] wr_ones;
-  reg  [           WORD_W-1:0] rd_word;
-  reg                          rd_mapped;
+  wire [           WORD_W-1:0] rd_word;
+  wire                         rd_mapped;
 
   // control, identity and intervals as written
   reg                          enable_r;
@@ -446,17 +442,6 @@ module vp_csr #(
   // ddmtd settings
   reg  [        VP_HYST_W-1:0] dmtd_hyst_r;
   reg  [    VP_DMTD_AVG_W-1:0] dmtd_avg_r;
-
-  // words captured by a read of the first word of their group
-  reg  [        VP_SEC_W-33:0] snap_sec_hi_r;
-  reg  [          VP_NS_W-1:0] snap_ns_r;
-  reg  [        VP_FRAC_W-1:0] snap_frac_r;
-  reg  [           WORD_W-1:0] delay_hi_r;
-  reg  [           WORD_W-1:0] offset_sub_hi_r;
-  reg  [         VP_SEC_W-1:0] offset_sec_r;
-  reg  [           WORD_W-1:0] fiber_hi_r;
-  reg  [        VP_SEC_W-33:0] ext_sec_hi_r;
-  reg  [          VP_NS_W-1:0] ext_ns_r;
 
   // interrupts and counters
   reg  [       VP_IRQ_NUM-1:0] irq_enable_r;
@@ -743,40 +728,6 @@ module vp_csr #(
     end
   end
 
-  // group captures
-  always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
-    if (!rst_ref_n_i) begin
-      snap_sec_hi_r   <= {(VP_SEC_W - 32) {1'b0}};
-      snap_ns_r       <= {VP_NS_W{1'b0}};
-      snap_frac_r     <= {VP_FRAC_W{1'b0}};
-      delay_hi_r      <= {WORD_W{1'b0}};
-      offset_sub_hi_r <= {WORD_W{1'b0}};
-      offset_sec_r    <= {VP_SEC_W{1'b0}};
-      fiber_hi_r      <= {WORD_W{1'b0}};
-      ext_sec_hi_r    <= {(VP_SEC_W - 32) {1'b0}};
-      ext_ns_r        <= {VP_NS_W{1'b0}};
-    end else if (read_load) begin
-      case (reg_addr)
-        VP_REG_SNAP_SEC_LO: begin
-          snap_sec_hi_r <= st_tod_sec_i[VP_SEC_W-1:32];
-          snap_ns_r     <= st_tod_ns_i;
-          snap_frac_r   <= st_tod_frac_i;
-        end
-        VP_REG_DELAY_MS_LO: delay_hi_r <= st_delay_ms_i[63:32];
-        VP_REG_OFFSET_SUB_LO: begin
-          offset_sub_hi_r <= st_offset_sub_i[63:32];
-          offset_sec_r    <= st_offset_sec_i;
-        end
-        VP_REG_FIBER_MM_LO: fiber_hi_r <= st_fiber_mm_i[63:32];
-        VP_REG_EXT_PPS_SEC: begin
-          ext_sec_hi_r <= st_ext_pps_ts_i[VP_TS_W-1:VP_TS_SEC_LSB+32];
-          ext_ns_r     <= st_ext_pps_ts_i[VP_TS_NS_LSB+:VP_NS_W];
-        end
-        default:            ;
-      endcase
-    end
-  end
-
   // interrupts
   assign irq_set = {irq_evt_i[15:14], sat_evt, irq_evt_i[12:0]};
   assign irq_clear = (wr_en && reg_addr == VP_REG_IRQ_STATUS) ? wr_ones[VP_IRQ_NUM-1:0] : {VP_IRQ_NUM{1'b0}};
@@ -808,169 +759,117 @@ module vp_csr #(
       .sat_evt_o    (sat_evt)
   );
 
-  // read mux
-  always @* begin
-    rd_word   = {WORD_W{1'b0}};
-    rd_mapped = 1'b1;
-    case (reg_addr)
-      VP_REG_ID:         rd_word = VP_ID_VALUE;
-      VP_REG_BUILD: begin
-        rd_word[VP_BUILD_MASTER_EN] = MASTER_BUILD;
-        rd_word[VP_BUILD_EXTREF_EN] = EXTREF_BUILD;
-        rd_word[VP_BUILD_LOG2_LSB+:VP_BUILD_LOG2_W] = BUILD_LOG2;
-      end
-      VP_REG_CTRL: begin
-        rd_word[VP_CTRL_ENABLE]      = enable_r;
-        rd_word[VP_CTRL_ROLE_MASTER] = role_master_r;
-        rd_word[VP_CTRL_EXTREF]      = extref_r;
-        rd_word[VP_CTRL_DAC_MANUAL]  = dac_manual_r;
-        rd_word[VP_CTRL_PPS_PERIOD]  = pps_period_en_r;
-        rd_word[VP_CTRL_SERVO_EN]    = servo_en_r;
-      end
-      VP_REG_STATUS: begin
-        rd_word[VP_STATUS_LINK_UP]                      = st_link_up_i;
-        rd_word[VP_STATUS_HLP_LOCKED]                   = st_hlp_locked_i;
-        rd_word[VP_STATUS_LOCKED]                       = st_locked_i;
-        rd_word[VP_STATUS_MASTER_VALID]                 = st_master_valid_i;
-        rd_word[VP_STATUS_RX_AVG_VALID]                 = st_rx_avg_valid_i;
-        rd_word[VP_STATUS_EXT_AVG_VALID]                = st_ext_avg_valid_i;
-        rd_word[VP_STATUS_HOLDOVER]                     = st_holdover_i;
-        rd_word[VP_STATUS_TLV_VALID]                    = st_tlv_valid_i;
-        rd_word[VP_STATUS_DMTD_UP]                      = st_dmtd_up_i;
-        rd_word[VP_STATUS_SPI_BUSY]                     = st_spi_busy_i;
-        rd_word[VP_STATUS_RATIO_BUSY]                   = st_ratio_busy_i;
-        rd_word[VP_STATUS_STATE_LSB+:VP_STATUS_STATE_W] = st_servo_state_i;
-      end
-      VP_REG_IRQ_STATUS: rd_word[VP_IRQ_NUM-1:0] = irq_status_r;
-      VP_REG_IRQ_ENABLE: rd_word[VP_IRQ_NUM-1:0] = irq_enable_r;
-      VP_REG_CMD:        rd_word = {WORD_W{1'b0}};
-
-      VP_REG_MAC_LO:       rd_word = mac_r[31:0];
-      VP_REG_MAC_HI:       rd_word[VP_HALF_W-1:0] = mac_r[47:32];
-      VP_REG_CLOCK_ID_LO:  rd_word = clock_id_r[31:0];
-      VP_REG_CLOCK_ID_HI:  rd_word = clock_id_r[63:32];
-      VP_REG_PORT: begin
-        rd_word[VP_PORT_NUM_LSB+:VP_PORT_NUM_W]       = port_num_r;
-        rd_word[VP_PORT_DOMAIN_LSB+:VP_PORT_DOMAIN_W] = domain_r;
-      end
-      VP_REG_MASTER_ID_LO: rd_word = st_master_port_id_i[47:16];
-      VP_REG_MASTER_ID_HI: rd_word = st_master_port_id_i[79:48];
-      VP_REG_MASTER_PORT:  rd_word[VP_PORT_NUM_W-1:0] = st_master_port_id_i[15:0];
-
-      VP_REG_SYNC_INTERVAL: rd_word = sync_interval_r;
-      VP_REG_ANNOUNCE_INTERVAL: rd_word = announce_interval_r;
-      VP_REG_SIGNAL_INTERVAL: rd_word = signal_interval_r;
-      VP_REG_LOG_INTERVALS: rd_word = log_intervals_r;
-      VP_REG_FUP_TIMEOUT: rd_word = fup_timeout_r;
-      VP_REG_DRESP_TIMEOUT: rd_word = dresp_timeout_r;
-      VP_REG_ANNOUNCE_TIMEOUT: rd_word = announce_timeout_r;
-      VP_REG_QUALITY: rd_word = quality_r;
-      VP_REG_QUALITY2: rd_word = quality2_r;
-      VP_REG_TLV_ORG: rd_word[VP_TLV_ID_W-1:0] = tlv_org_r;
-      VP_REG_TLV_SUBTYPE: rd_word[VP_TLV_ID_W-1:0] = tlv_subtype_r;
-
-      VP_REG_DTX: rd_word = dtx_r;
-      VP_REG_DRX: rd_word = drx_r;
-      VP_REG_ALPHA: rd_word = alpha_r;
-      VP_REG_MEDIAN: rd_word[VP_MEDIAN_W-1:0] = median_r;
-      VP_REG_OUTLIER_BOUND: rd_word = outlier_bound_r;
-      VP_REG_STEP_THRESHOLD: rd_word = step_threshold_r;
-      VP_REG_LINK: begin
-        rd_word[VP_LINK_SLIDE_LSB+:VP_SLIDE_W] = st_link_bitslide_i;
-        rd_word[VP_LINK_EPOCH_LSB+:VP_EPOCH_W] = st_link_epoch_i;
-      end
-      VP_REG_PEER_CAL: begin
-        rd_word[VP_LINK_SLIDE_LSB+:VP_SLIDE_W] = st_peer_slide_i;
-        rd_word[VP_LINK_EPOCH_LSB+:VP_EPOCH_W] = st_peer_epoch_i;
-      end
-      VP_REG_DELAY_MS_LO: rd_word = st_delay_ms_i[31:0];
-      VP_REG_DELAY_MS_HI: rd_word = delay_hi_r;
-      VP_REG_OFFSET_SUB_LO: rd_word = st_offset_sub_i[31:0];
-      VP_REG_OFFSET_SUB_HI: rd_word = offset_sub_hi_r;
-      VP_REG_OFFSET_SEC_LO: rd_word = offset_sec_r[31:0];
-      VP_REG_OFFSET_SEC_HI: rd_word[VP_SEC_W-33:0] = offset_sec_r[VP_SEC_W-1:32];
-      VP_REG_FIBER_MM_LO: rd_word = st_fiber_mm_i[31:0];
-      VP_REG_FIBER_MM_HI: rd_word = fiber_hi_r;
-
-      VP_REG_HLP_KP:       rd_word[VP_GAIN_W-1:0] = hlp_kp_r;
-      VP_REG_HLP_KI:       rd_word[VP_GAIN_W-1:0] = hlp_ki_r;
-      VP_REG_FREQ_KP:      rd_word[VP_GAIN_W-1:0] = freq_kp_r;
-      VP_REG_FREQ_KI:      rd_word[VP_GAIN_W-1:0] = freq_ki_r;
-      VP_REG_PHASE_KP:     rd_word[VP_GAIN_W-1:0] = phase_kp_r;
-      VP_REG_PHASE_KI:     rd_word[VP_GAIN_W-1:0] = phase_ki_r;
-      VP_REG_LOCK:         rd_word = lock_r;
-      VP_REG_SETTLE:       rd_word[VP_SETTLE_W-1:0] = settle_r;
-      VP_REG_STEP_COUNT:   rd_word[VP_STEP_COUNT_W-1:0] = step_count_r;
-      VP_REG_FREQ_TOL:     rd_word[VP_FREQ_TOL_W-1:0] = freq_tol_r;
-      VP_REG_HLP_SETPOINT: rd_word[VP_HLP_SETPOINT_W-1:0] = hlp_setpoint_r;
-      VP_REG_SLIP: begin
-        rd_word[VP_SLIP_BURST_LSB+:VP_SLIP_BURST_W]   = slip_burst_r;
-        rd_word[VP_SLIP_WINDOW_LSB+:VP_SLIP_WINDOW_W] = slip_window_r;
-      end
-      VP_REG_SERVO_STATUS: begin
-        rd_word[VP_SERVO_STATE_LSB+:VP_STATUS_STATE_W] = st_servo_state_i;
-        rd_word[VP_SERVO_HLP_LOCKED]                   = st_hlp_locked_i;
-        rd_word[VP_SERVO_LOCKED]                       = st_locked_i;
-        rd_word[VP_SERVO_HOLDOVER]                     = st_holdover_i;
-      end
-      VP_REG_PHASE_ERROR:  rd_word = st_phase_err_i;
-      VP_REG_SETPOINT:     rd_word[LOG2-1:0] = st_setpoint_i;
-
-      VP_REG_LOC_NOMINAL: rd_word[VP_DAC_W-1:0] = loc_nominal_r;
-      VP_REG_LOC_CLAMP: rd_word = loc_clamp_r;
-      VP_REG_HLP_NOMINAL: rd_word[VP_DAC_W-1:0] = hlp_nominal_r;
-      VP_REG_HLP_CLAMP: rd_word = hlp_clamp_r;
-      VP_REG_SLEW: rd_word = slew_r;
-      VP_REG_SPI: begin
-        rd_word[VP_SPI_DIV_LSB+:VP_SPI_DIV_W]   = spi_div_r;
-        rd_word[VP_SPI_MODE_LSB+:VP_SPI_MODE_W] = spi_mode_r;
-      end
-      VP_REG_HOLD_TAU: rd_word[VP_TAU_W-1:0] = hold_tau_r;
-      VP_REG_MAN_LOC: rd_word[VP_DAC_W-1:0] = man_loc_r;
-      VP_REG_MAN_HLP: rd_word[VP_DAC_W-1:0] = man_hlp_r;
-      VP_REG_DAC_LAST: begin
-        rd_word[VP_HALF_LO_LSB+:VP_HALF_W] = st_loc_last_i;
-        rd_word[VP_HALF_HI_LSB+:VP_HALF_W] = st_hlp_last_i;
-      end
-      VP_REG_HOLD_AVG: rd_word[VP_DAC_W-1:0] = st_hold_avg_i;
-
-      VP_REG_TRIM: rd_word = trim_r;
-      VP_REG_PPS_PERIOD: rd_word[VP_NS_W-1:0] = pps_period_r;
-      VP_REG_PPS_WIDTH: rd_word = pps_width_r;
-      VP_REG_SNAP_SEC_LO: rd_word = st_tod_sec_i[31:0];
-      VP_REG_SNAP_SEC_HI: rd_word[VP_SEC_W-33:0] = snap_sec_hi_r;
-      VP_REG_SNAP_NS: rd_word[VP_NS_W-1:0] = snap_ns_r;
-      VP_REG_SNAP_FRAC: rd_word[VP_FRAC_W-1:0] = snap_frac_r;
-      VP_REG_SET_SEC_LO: rd_word = set_sec_r[31:0];
-      VP_REG_SET_SEC_HI: rd_word[VP_SEC_W-33:0] = set_sec_r[VP_SEC_W-1:32];
-      VP_REG_SET_NS: rd_word[VP_NS_W-1:0] = set_ns_r;
-      VP_REG_STEP_SEC_LO: rd_word = step_sec_r[31:0];
-      VP_REG_STEP_SEC_HI: rd_word[VP_SEC_W-33:0] = step_sec_r[VP_SEC_W-1:32];
-      VP_REG_STEP_SUB_LO: rd_word = step_sub_r[31:0];
-      VP_REG_STEP_SUB_HI: rd_word[VP_SUB_W-33:0] = step_sub_r[VP_SUB_W-1:32];
-      VP_REG_EXT_PPS_SEC: rd_word = st_ext_pps_ts_i[VP_TS_SEC_LSB+:32];
-      VP_REG_EXT_PPS_NS: rd_word[VP_NS_W-1:0] = ext_ns_r;
-      VP_REG_EXT_PPS_SEC_HI: rd_word[VP_SEC_W-33:0] = ext_sec_hi_r;
-
-      VP_REG_DMTD_CFG: begin
-        rd_word[VP_DMTD_HYST_LSB+:VP_HYST_W]    = dmtd_hyst_r;
-        rd_word[VP_DMTD_AVG_LSB+:VP_DMTD_AVG_W] = dmtd_avg_r;
-      end
-      VP_REG_DMTD_RX_PHASE:   rd_word[AVG_W-1:0] = st_rx_avg_i;
-      VP_REG_DMTD_EXT_PHASE:  rd_word[AVG_W-1:0] = st_ext_avg_i;
-      VP_REG_DMTD_REF_PERIOD: rd_word[VP_PER_W-1:0] = st_ref_period_i;
-      VP_REG_DMTD_RX_PERIOD:  rd_word[VP_PER_W-1:0] = st_rx_period_i;
-      VP_REG_DMTD_EXT_PERIOD: rd_word[VP_PER_W-1:0] = st_ext_period_i;
-
-      default: begin
-        if (cnt_hit) begin
-          rd_word = cnt_value;
-        end else begin
-          rd_mapped = 1'b0;
-        end
-      end
-    endcase
-  end
+  // read mux and group captures
+  vp_csr_read #(
+      .VP_MASTER_EN(VP_MASTER_EN),
+      .VP_EXTREF_EN(VP_EXTREF_EN),
+      .VP_DMTD_LOG2(VP_DMTD_LOG2)
+  ) u_read (
+      .clk_ref_i          (clk_ref_i),
+      .rst_ref_n_i        (rst_ref_n_i),
+      .addr_i             (reg_addr),
+      .load_i             (read_load),
+      .word_o             (rd_word),
+      .mapped_o           (rd_mapped),
+      .cnt_hit_i          (cnt_hit),
+      .cnt_value_i        (cnt_value),
+      .irq_status_i       (irq_status_r),
+      .irq_enable_i       (irq_enable_r),
+      .enable_i           (enable_r),
+      .role_master_i      (role_master_r),
+      .extref_i           (extref_r),
+      .dac_manual_i       (dac_manual_r),
+      .pps_period_en_i    (pps_period_en_r),
+      .servo_en_i         (servo_en_r),
+      .mac_addr_i         (mac_r),
+      .clock_id_i         (clock_id_r),
+      .port_num_i         (port_num_r),
+      .domain_i           (domain_r),
+      .sync_interval_i    (sync_interval_r),
+      .announce_interval_i(announce_interval_r),
+      .signal_interval_i  (signal_interval_r),
+      .log_intervals_i    (log_intervals_r),
+      .fup_timeout_i      (fup_timeout_r),
+      .dresp_timeout_i    (dresp_timeout_r),
+      .announce_timeout_i (announce_timeout_r),
+      .quality_i          (quality_r),
+      .quality2_i         (quality2_r),
+      .tlv_org_i          (tlv_org_r),
+      .tlv_subtype_i      (tlv_subtype_r),
+      .dtx_i              (dtx_r),
+      .drx_i              (drx_r),
+      .alpha_i            (alpha_r),
+      .median_n_i         (median_r),
+      .outlier_bound_i    (outlier_bound_r),
+      .step_threshold_i   (step_threshold_r),
+      .hlp_kp_i           (hlp_kp_r),
+      .hlp_ki_i           (hlp_ki_r),
+      .freq_kp_i          (freq_kp_r),
+      .freq_ki_i          (freq_ki_r),
+      .phase_kp_i         (phase_kp_r),
+      .phase_ki_i         (phase_ki_r),
+      .lock_i             (lock_r),
+      .settle_count_i     (settle_r),
+      .step_count_i       (step_count_r),
+      .freq_tol_i         (freq_tol_r),
+      .hlp_setpoint_i     (hlp_setpoint_r),
+      .slip_burst_i       (slip_burst_r),
+      .slip_window_i      (slip_window_r),
+      .loc_nominal_i      (loc_nominal_r),
+      .loc_clamp_i        (loc_clamp_r),
+      .hlp_nominal_i      (hlp_nominal_r),
+      .hlp_clamp_i        (hlp_clamp_r),
+      .slew_i             (slew_r),
+      .spi_div_i          (spi_div_r),
+      .spi_mode_i         (spi_mode_r),
+      .hold_tau_i         (hold_tau_r),
+      .man_loc_code_i     (man_loc_r),
+      .man_hlp_code_i     (man_hlp_r),
+      .trim_i             (trim_r),
+      .pps_period_i       (pps_period_r),
+      .pps_width_i        (pps_width_r),
+      .set_sec_i          (set_sec_r),
+      .set_ns_i           (set_ns_r),
+      .step_sec_i         (step_sec_r),
+      .step_sub_i         (step_sub_r),
+      .dmtd_hyst_i        (dmtd_hyst_r),
+      .dmtd_avg_log2_i    (dmtd_avg_r),
+      .st_link_up_i       (st_link_up_i),
+      .st_link_epoch_i    (st_link_epoch_i),
+      .st_link_bitslide_i (st_link_bitslide_i),
+      .st_hlp_locked_i    (st_hlp_locked_i),
+      .st_locked_i        (st_locked_i),
+      .st_master_valid_i  (st_master_valid_i),
+      .st_rx_avg_valid_i  (st_rx_avg_valid_i),
+      .st_ext_avg_valid_i (st_ext_avg_valid_i),
+      .st_holdover_i      (st_holdover_i),
+      .st_tlv_valid_i     (st_tlv_valid_i),
+      .st_dmtd_up_i       (st_dmtd_up_i),
+      .st_spi_busy_i      (st_spi_busy_i),
+      .st_ratio_busy_i    (st_ratio_busy_i),
+      .st_servo_state_i   (st_servo_state_i),
+      .st_master_port_id_i(st_master_port_id_i),
+      .st_peer_epoch_i    (st_peer_epoch_i),
+      .st_peer_slide_i    (st_peer_slide_i),
+      .st_delay_ms_i      (st_delay_ms_i),
+      .st_offset_sub_i    (st_offset_sub_i),
+      .st_offset_sec_i    (st_offset_sec_i),
+      .st_fiber_mm_i      (st_fiber_mm_i),
+      .st_phase_err_i     (st_phase_err_i),
+      .st_setpoint_i      (st_setpoint_i),
+      .st_loc_last_i      (st_loc_last_i),
+      .st_hlp_last_i      (st_hlp_last_i),
+      .st_hold_avg_i      (st_hold_avg_i),
+      .st_tod_sec_i       (st_tod_sec_i),
+      .st_tod_ns_i        (st_tod_ns_i),
+      .st_tod_frac_i      (st_tod_frac_i),
+      .st_ext_pps_ts_i    (st_ext_pps_ts_i),
+      .st_rx_avg_i        (st_rx_avg_i),
+      .st_ext_avg_i       (st_ext_avg_i),
+      .st_ref_period_i    (st_ref_period_i),
+      .st_rx_period_i     (st_rx_period_i),
+      .st_ext_period_i    (st_ext_period_i)
+  );
 
   // outputs
   assign apb_prdata_o            = rdata_r;

@@ -14,6 +14,7 @@ rtl/vp_cal_median.v
 rtl/vp_cal_mul.v
 rtl/vp_csr.v
 rtl/vp_csr_count.v
+rtl/vp_csr_read.v
 rtl/vp_dmtd.v
 rtl/vp_dmtd_avg.v
 rtl/vp_dmtd_chan.v
