@@ -73,6 +73,7 @@ Port                  Dir  Width           Domain  Meaning
 ``rx_stamp_sel_o``    out  2               ref     capture choice, top two bits of the newest rx phase
 ``rx_stamp_phase_o``  out  ``AVG_W + 2``   ref     stamp phase, signed, four fraction bits
 ``rx_stamp_epoch_o``  out  ``VP_EPOCH_W``  ref     link epoch of the stamp phase
+``rx_stamp_calm_o``   out  1               ref     F5 has held for the last 6(N+1) ref cycles
 ``dmtd_up_o``         out  1               ref     the dmtd domain is out of reset and delivering
 ====================  ===  ==============  ======  ======================================================
 
@@ -371,9 +372,17 @@ sample within 0.7 ns, so its top two bits choose a capture that is sampled
 at least 3.3 ns away from the counter change. The specification of the
 receive stamp in vp_mac states the stamp error that follows.
 
-A master cannot see the far node's DAC. Its stamps of a slave's frames hold
-this bound only while the slave's local code moves by less than
-``VP_STAMP_STEP`` over two beats, which the slave's SLEW register limits.
+A master cannot see the far node's DAC, so a large load in the slave would
+leave the master's stamps of the slave's frames marked fine with the old
+slope. A calm counter counts the consecutive ref cycles in which F5 held in
+the previous cycle, saturating at 6(N+1), and returns to zero in every cycle
+in which it did not. ``rx_stamp_calm_o`` is high while the counter is at
+6(N+1), and the slave sends a Delay_Req only while it is high (Protocol
+engine, Writers). A Delay_Req therefore leaves the slave at least six beats
+after its last large load. By then the master's newest record was taken at
+least two beats after the load, even with one sample without an rx edge, so
+its slope is measured wholly after it, and the bound holds for the master's
+t4 as well.
 
 F3 and F4 together hold only after the frequency has been pulled in. After a
 step of the slope the average needs about 2^k beats to come within F4, so at

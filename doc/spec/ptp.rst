@@ -316,9 +316,9 @@ state, evaluated again in every cycle.
    arrives until it is applied. It becomes t3 of the outstanding slot when
    that slot's Delay_Req is sent and has neither t3 nor t4. Otherwise it is
    dropped.
-#. Delay_Req sent: the scheduler chooses the Delay_Req of the wanted slot.
-   The slot's dreq becomes sent with the next Delay_Req sequenceId, and the
-   Delay_Req age counter restarts.
+#. Delay_Req sent: the scheduler chooses the Delay_Req of the wanted slot,
+   but only while ``dmtd_calm_i`` is high. The slot's dreq becomes sent with
+   the next Delay_Req sequenceId, and the Delay_Req age counter restarts.
 #. Timeout, the first of: Announce timeout, Delay_Resp timeout (the
    outstanding slot has been sent and the Delay_Req age reaches
    ``cfg_dresp_timeout_i``), age timeout of slot 0, of slot 1 (a busy slot
@@ -330,6 +330,14 @@ Every event sees the state left by the events of earlier cycles. A timer
 counts the cycles after its start event, so a timeout of T first holds T
 cycles after the start, and a timeout of zero never holds. A holding register
 that is full when a new transmit stamp arrives takes the new stamp.
+
+``dmtd_calm_i`` comes from vp_dmtd (``rx_stamp_calm_o``) and is high once
+no load of the local DAC has moved the code by more than ``VP_STAMP_STEP``
+for six beats. The master stamps a Delay_Req with its
+own DDMTD phase, which cannot see a change of the slave's frequency until
+its next samples, so the slave holds a wanted Delay_Req back until its own
+frequency has been steady that long (DDMTD phase detector, Stamp phase). The
+slot stays wanted meanwhile and keeps later Syncs from getting a Delay_Req.
 
 The stamp goes before the Delay_Req choice, and the choice also waits while a
 stamp arrives, so a stamp is always applied or dropped before the next
