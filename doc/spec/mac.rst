@@ -172,18 +172,23 @@ The stamp is computed in units of 2^-16 ns as follows.
    with the stamp phase taken as a signed value, which lies between 80 ns and
    104 ns less phi.
 #. ``sub = L.ns x 2^16 + L.frac - mag``.
-#. If ``sub`` is negative, the stamp is ``{L.sec - 1, sub / 2^16 + 10^9, sub mod 2^16}``,
-   seconds modulo 2^48. Otherwise it is ``{L.sec, sub / 2^16, sub mod 2^16}``.
+#. If ``sub`` is negative, the stamp is ``{L.sec - 1, floor(sub / 2^16) + 10^9, sub mod 2^16}``,
+   seconds modulo 2^48, with the floor quotient and a remainder from 0 to
+   2^16 - 1. Otherwise it is ``{L.sec, sub / 2^16, sub mod 2^16}``.
 
 A fine stamp is within 1 ns of the true value, the bound of the stamp
 phase, plus one average step (16 ns / 2^(LOG2 + 4)) for the truncation of
 phi. A frequency trim of the time of day adds at most four times the trim per
-cycle, because L is taken up to four cycles after R.
+cycle, because L is taken up to four cycles after R. Both bounds, this one
+and the coarse one below, also take in the deviation of the rx clock from its
+nominal period over the three rx cycles from E to the counter change (about
+0.06 ns with 10 ps rms jitter), because the stamp places the change at
+exactly E + 48 ns.
 
 ``rx_ts_coarse_o`` is high, and the phase term is left out, when
 ``dmtd_stamp_fine_i`` is low or ``dmtd_stamp_epoch_i`` differs from
-``link_epoch_o``. A coarse stamp is within 16 ns of the true value on either
-side. Coarse stamps are expected while the local clock is not syntonized to
+``link_epoch_o`` in the same cycle as the registered stamp inputs. A coarse
+stamp is within 16 ns of the true value on either side. Coarse stamps are expected while the local clock is not syntonized to
 the far one: a slave makes only coarse receive stamps until its frequency has
 been pulled in, and a master makes coarse stamps of that slave's frames for
 the same time. The capture choice, the stamp phase, its fine flag and epoch,
