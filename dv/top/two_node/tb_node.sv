@@ -381,6 +381,7 @@ module tb_node #(
   // start-of-frame delimiters on both sides of the node, named by message type and sequenceId
   typedef struct {
     longint at_fs;
+    longint change_fs;
     units_t sent;
     int     lane;
     int     kind;
@@ -430,6 +431,7 @@ module tb_node #(
   bit           rx_in_frame = 1'b0;
   sfd_t         rx_open;
   byte          rx_octets          [$];
+  int           rx_countdown = 0;
 
   task automatic rx_octet(input logic [7:0] octet, input bit dv);
     logic [31:0] crc;
@@ -452,17 +454,27 @@ module tb_node #(
   always @(posedge clk_rx_i) begin
     rx_prev_fs = rx_last_fs;
     rx_last_fs = now_fs();
+
+    // the rx counter changes three rx edges after the one that launched the sfd
+    if (rx_countdown > 0) begin
+      rx_countdown--;
+      if (rx_countdown == 0) rx_open.change_fs = rx_last_fs;
+    end
     if (!rx_in_frame && pcs_rx_dv_i[0] && pcs_rx_data_i[7:0] == 8'hD5 && rx_last_dv &&
         rx_last_octet == 8'h55) begin
       rx_open.at_fs = rx_prev_fs;
-      rx_open.lane  = 0;
-      rx_in_frame   = 1'b1;
+      rx_open.change_fs = -1;
+      rx_countdown = 2;
+      rx_open.lane = 0;
+      rx_in_frame = 1'b1;
       rx_octets.delete();
       rx_octet(pcs_rx_data_i[15:8], pcs_rx_dv_i[1]);
     end else if (!rx_in_frame && pcs_rx_dv_i == 2'b11 && pcs_rx_data_i == 16'hD555) begin
       rx_open.at_fs = rx_prev_fs;
-      rx_open.lane  = 1;
-      rx_in_frame   = 1'b1;
+      rx_open.change_fs = -1;
+      rx_countdown = 2;
+      rx_open.lane = 1;
+      rx_in_frame = 1'b1;
       rx_octets.delete();
     end else begin
       rx_octet(pcs_rx_data_i[7:0], pcs_rx_dv_i[0]);

@@ -251,19 +251,20 @@ module tb_two_node;
     );
   endfunction
 
-  // a fine receive stamp is within 1 ns + 16 ns / 2^(LOG2+4) + 4 x trim per cycle, a transmit
-  // stamp is exact, so offset and delay are within (1 - R) B2 + R B4 and R (B2 + B4)
+  // a fine receive stamp is within 1 ns + 16 ns / 2^(LOG2+4) + 4 x trim per cycle + the rx clock's
+  // deviation from 48 ns over E to the counter change, and a transmit stamp is exact, so offset
+  // and delay are within (1 - R) B2 + R B4 and R (B2 + B4)
   localparam longint STAMP_BOUND = 64'd65536 + (64'd1 << (16 - LOG2));
   localparam int STAMP_STEP = 156 << (14 - LOG2);
   localparam real RATIO = (1.0 + ALPHA) / (2.0 + ALPHA);
 
   typedef logic signed [127:0] units_t;
 
-  real    stamp_worst_ps[4] = '{0.0, 0.0, 0.0, 0.0};
-  real    offset_worst_ps = 0.0;
-  real    delay_worst_ps = 0.0;
-  real    plant_worst_ps = 0.0;
-  longint records_free = 0;
+  real stamp_worst_ps        [4] = '{0.0, 0.0, 0.0, 0.0};
+  real offset_worst_ps = 0.0;
+  real delay_worst_ps = 0.0;
+  real plant_worst_ps = 0.0;
+  int  moved_worst = 0;
 
   function automatic units_t wide(input logic signed [63:0] value);
     return units_t'(value);
@@ -285,11 +286,12 @@ module tb_two_node;
   endfunction
 
   // time of the octet after the sfd, on the later scale when the time steps within 12 cycles
-  task automatic receive_truth(input bit at_master, input longint at_fs, input int lane,
-                               input units_t stamp, output units_t truth, output longint bound,
-                               output bit found);
+  task automatic receive_truth(input bit at_master, input longint at_fs, input longint change_fs,
+                               input int lane, input units_t stamp, output units_t truth,
+                               output longint bound, output bit found);
     longint index;
     longint step;
+    longint period_fs;
     units_t other;
     index = at_master ? u_master.edge_before(at_fs) : u_slave.edge_before(at_fs);
     found = index >= 0;
@@ -305,16 +307,20 @@ module tb_two_node;
       other = step >= 0 ? u_slave.time_back(at_fs, step) : truth;
       bound = STAMP_BOUND + 4 * u_slave.trim_near(index, 12);
     end
+    period_fs = change_fs - at_fs - 64'd48_000_000;
+    if (period_fs < 0) period_fs = -period_fs;
+    found = found && change_fs >= 0;
+    bound += longint'($ceil($itor(period_fs) * UNITS_PER_PS / 1000.0));
     truth += lane_units(lane);
     other += lane_units(lane);
     if (magnitude(stamp - other) < magnitude(stamp - truth)) truth = other;
   endtask
 
   task automatic stamp_failure(input int seq, input string name, input units_t error,
-                               input longint bound);
+                               input longint bound, input int moved);
     $error(
-        "record %0d: %s is %0d units (%.1f ps) from the plant's truth, bound %0d units (%.1f ps)",
-        seq, name, error, units_ps(error), bound, $itor(bound) / UNITS_PER_PS);
+        "record %0d: %s is %0d units (%.1f ps) from the plant's truth, bound %0d units (%.1f ps), slave code moved %0d over two beats in the six before t4",
+        seq, name, error, units_ps(error), bound, $itor(bound) / UNITS_PER_PS, moved);
   endtask
 
   task automatic check_record();
@@ -326,7 +332,6 @@ module tb_two_node;
     int     stamp_index;
     int     moved;
     bit     found;
-    bit     free_t4;
     units_t stamp         [4];
     units_t truth         [4];
     units_t error         [4];
@@ -376,34 +381,28 @@ module tb_two_node;
     truth[2] = u_slave.tx_sfds[request_tx].sent;
     bound[0] = 0;
     bound[2] = 0;
-    receive_truth(1'b0, u_slave.rx_sfds[sync_rx].at_fs, u_slave.rx_sfds[sync_rx].lane, stamp[1],
-                  truth[1], bound[1], found);
+    receive_truth(1'b0, u_slave.rx_sfds[sync_rx].at_fs, u_slave.rx_sfds[sync_rx].change_fs,
+                  u_slave.rx_sfds[sync_rx].lane, stamp[1], truth[1], bound[1], found);
     if (found)
-      receive_truth(1'b1, u_master.rx_sfds[request_rx].at_fs, u_master.rx_sfds[request_rx].lane,
+      receive_truth(1'b1, u_master.rx_sfds[request_rx].at_fs,
+                    u_master.rx_sfds[request_rx].change_fs, u_master.rx_sfds[request_rx].lane,
                     stamp[3], truth[3], bound[3], found);
     if (!found) begin
       $error("record %0d: a receive sfd is older than the time of day history", seq);
       return;
     end
 
-    // the master's stamp of a slave frame holds only while the slave's code moves less than
-    // VP_STAMP_STEP over two beats
+    // the slave sends a Delay_Req only six beats after a large load, so t4 is held too
     moved = u_slave.code_move(
-        u_master.rx_sfds[request_rx].at_fs - longint'(5.0 * SAMPLE_PS * 1000.0),
+        u_master.rx_sfds[request_rx].at_fs - longint'(4.0 * SAMPLE_PS * 1000.0),
         u_master.rx_sfds[request_rx].at_fs,
         longint'(2.0 * SAMPLE_PS * 1000.0)
     );
-    free_t4 = moved >= STAMP_STEP;
-    if (free_t4) begin
-      records_free++;
-      $display("record %0d: slave code moved %0d codes over two beats before t4, t4 not held", seq,
-               moved);
-    end
+    if (moved > moved_worst) moved_worst = moved;
 
     for (int i = 0; i < 4; i++) begin
       error[i] = stamp[i] - truth[i];
-      if (i == 3 && free_t4) continue;
-      if (magnitude(error[i]) > bound[i]) stamp_failure(seq, names[i], error[i], bound[i]);
+      if (magnitude(error[i]) > bound[i]) stamp_failure(seq, names[i], error[i], bound[i], moved);
       if ($itor(magnitude(error[i])) / UNITS_PER_PS > stamp_worst_ps[i])
         stamp_worst_ps[i] = $itor(magnitude(error[i])) / UNITS_PER_PS;
     end
@@ -430,7 +429,6 @@ module tb_two_node;
     plant_ps = (delay_true - delay_plant) / UNITS_PER_PS;
     if (plant_ps < 0.0) plant_ps = -plant_ps;
     if (plant_ps > plant_worst_ps) plant_worst_ps = plant_ps;
-    if (free_t4) return;
     limit_ps = ((1.0 - RATIO) * $itor(bound[1]) + RATIO * $itor(bound[3]) + 2.0) / UNITS_PER_PS +
         plant_ps;
     if ((offset_record - offset_plant) / UNITS_PER_PS > limit_ps ||
@@ -719,8 +717,8 @@ module tb_two_node;
           stamp_worst_ps[1], stamp_worst_ps[3], $itor(STAMP_BOUND) / UNITS_PER_PS,
           stamp_worst_ps[0], stamp_worst_ps[2]);
       $display(
-          "worst offset error %.1f ps, one-way delay error %.1f ps, plant term %.1f ps, %0d t4 not held",
-          offset_worst_ps, delay_worst_ps, plant_worst_ps, records_free);
+          "worst offset error %.1f ps, one-way delay error %.1f ps, plant term %.1f ps, slave code moved up to %0d codes over two beats in the six before a t4 (VP_STAMP_STEP %0d)",
+          offset_worst_ps, delay_worst_ps, plant_worst_ps, moved_worst, STAMP_STEP);
     end
     $display("PASS %s at %.3f ms", test, ms(now_fs()));
     $finish;
