@@ -311,9 +311,11 @@ The newest record is updated in the cycle of every ``smp_valid_o`` pulse:
   newest record unusable until the next sample of the first kind;
 * a sample with ``smp_rx_ok_o`` low leaves the record and its age as they are.
 
-The age counts ref cycles since the newest record was taken and saturates.
-A reset of the ref side, a dmtd reset seen there (``dmtd_up_o`` low) and a
-fall of ``rx_avg_valid_o`` mark the record unusable.
+A new record holds from the cycle after the pulse, with age zero, and its age
+then counts ref cycles and saturates. A reset of the ref side, a cycle with
+``dmtd_up_o`` low (a dmtd reset seen there) and a cycle in which
+``rx_avg_valid_o`` is low after a cycle in which it was high mark the record
+unusable, also when a sample of the first kind arrives in the same cycle.
 
 Let dev be ``rx_avg_o`` - 16 p taken modulo 16N as a two's complement value
 in [-8N, 8N). The stamp phase is known (``rx_stamp_fine_o`` high) in a cycle

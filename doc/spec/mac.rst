@@ -184,11 +184,22 @@ cycle, because L is taken up to four cycles after R.
 side. Coarse stamps are expected while the local clock is not syntonized to
 the far one: a slave makes only coarse receive stamps until its frequency has
 been pulled in, and a master makes coarse stamps of that slave's frames for
-the same time. The capture choice, the stamp phase, its fine flag and epoch,
-``rx_ts_step_epoch_o`` and ``rx_ts_link_epoch_o`` are all taken from the
-cycle in which L is latched.
+the same time. ``rx_ts_step_epoch_o`` and ``rx_ts_link_epoch_o`` are latched
+together with L.
 
-``rx_ts_valid_o`` is high five cycles after the cycle in which L is latched.
+The stamp inputs are registered, and a stamp is formed in the first cycle in
+which the capture named by the registered inputs (the coarse row when they
+are not fine) has latched its SFD. The capture choice, the stamp phase, its
+fine flag and epoch are therefore those of the cycle before, which is the
+cycle in which L is latched while the inputs hold. They cannot be taken from
+the cycle of L in every case, because the chosen capture itself decides when
+L is latched. When the choice changes between the latches of the two
+captures, the stamp uses L of the newly chosen capture, which has also seen
+the SFD, and every SFD is still stamped exactly once.
+
+``rx_ts_valid_o`` is high four cycles after the cycle in which the stamp is
+formed, which is five cycles after the cycle in which L is latched while the
+capture choice holds.
 Timestamps come in SFD order, one per counted SFD, at up to one per cycle.
 Because two SFDs are at least two rx cycles apart, the counter changes at most
 once per two rx cycles, and every SFD is seen by both captures while the ref
