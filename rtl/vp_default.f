@@ -18,6 +18,7 @@ rtl/vp_dmtd.v
 rtl/vp_dmtd_avg.v
 rtl/vp_dmtd_chan.v
 rtl/vp_dmtd_pair.v
+rtl/vp_dmtd_stamp.v
 rtl/vp_mac.v
 rtl/vp_mac_link.v
 rtl/vp_mac_rx.v

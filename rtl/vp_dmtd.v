@@ -31,6 +31,10 @@ module vp_dmtd #(
     rx_avg_epoch_o,
     ext_avg_o,
     ext_avg_valid_o,
+    rx_stamp_fine_o,
+    rx_stamp_sel_o,
+    rx_stamp_phase_o,
+    rx_stamp_epoch_o,
     dmtd_up_o
 );
 
@@ -41,6 +45,7 @@ module vp_dmtd #(
 
   localparam integer LOG2 = VP_DMTD_LOG2;
   localparam integer AVG_W = VP_DMTD_LOG2 + VP_AVG_FRAC_W;
+  localparam integer STAMP_W = AVG_W + 2;
   localparam integer EXT_PHASE_W = VP_DMTD_LOG2 - 2;
   localparam integer EXT_AVG_W = EXT_PHASE_W + VP_AVG_FRAC_W;
   localparam integer AVG_LOG2_W = 4;
@@ -82,6 +87,10 @@ module vp_dmtd #(
   output wire [VP_EPOCH_W-1:0] rx_avg_epoch_o;
   output wire [AVG_W-1:0] ext_avg_o;
   output wire ext_avg_valid_o;
+  output wire rx_stamp_fine_o;
+  output wire [1:0] rx_stamp_sel_o;
+  output wire [STAMP_W-1:0] rx_stamp_phase_o;
+  output wire [VP_EPOCH_W-1:0] rx_stamp_epoch_o;
   output wire dmtd_up_o;
 
   // ref side: configuration sender
@@ -572,5 +581,28 @@ module vp_dmtd #(
   assign ext_avg_o       = ext_avg_r;
   assign ext_avg_valid_o = ext_avg_valid_r;
   assign dmtd_up_o       = dmtd_up_r;
+
+  // stamp phase from the newest rx sample
+  vp_dmtd_stamp #(
+      .VP_DMTD_LOG2(VP_DMTD_LOG2)
+  ) u_stamp (
+      .clk_i           (clk_ref_i),
+      .rst_n_i         (rst_ref_n_i),
+      .smp_valid_i     (smp_take),
+      .smp_ref_period_i(smp_ref_period_o),
+      .smp_ref_slip_i  (smp_ref_slip_o),
+      .smp_rx_ok_i     (smp_rx_ok_o),
+      .smp_rx_phase_i  (smp_rx_phase_o),
+      .smp_rx_period_i (smp_rx_period_o),
+      .smp_rx_slip_i   (smp_rx_slip_o),
+      .dmtd_up_i       (dmtd_up_r),
+      .avg_i           (rx_avg_r),
+      .avg_valid_i     (rx_avg_valid_r),
+      .avg_epoch_i     (rx_avg_epoch_r),
+      .stamp_fine_o    (rx_stamp_fine_o),
+      .stamp_sel_o     (rx_stamp_sel_o),
+      .stamp_phase_o   (rx_stamp_phase_o),
+      .stamp_epoch_o   (rx_stamp_epoch_o)
+  );
 
 endmodule

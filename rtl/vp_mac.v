@@ -18,14 +18,15 @@ module vp_mac #(
     output wire [ 1:0] pcs_tx_en_o,
     output wire [ 1:0] pcs_tx_er_o,
 
-    // time of day and averaged phase
+    // time of day and stamp phase
     input wire [              47:0] tod_sec_i,
     input wire [              29:0] tod_ns_i,
     input wire [              15:0] tod_frac_i,
     input wire [               7:0] tod_step_epoch_i,
-    input wire [VP_DMTD_LOG2+4-1:0] dmtd_rx_avg_i,
-    input wire                      dmtd_rx_avg_valid_i,
-    input wire [               7:0] dmtd_rx_avg_epoch_i,
+    input wire                      dmtd_stamp_fine_i,
+    input wire [               1:0] dmtd_stamp_sel_i,
+    input wire [VP_DMTD_LOG2+6-1:0] dmtd_stamp_phase_i,
+    input wire [               7:0] dmtd_stamp_epoch_i,
 
     // link
     output wire       link_up_o,
@@ -184,28 +185,29 @@ module vp_mac #(
   vp_mac_stamp #(
       .VP_DMTD_LOG2(VP_DMTD_LOG2)
   ) u_stamp (
-      .clk_ref_i          (clk_ref_i),
-      .rst_ref_n_i        (rst_ref_n_i),
-      .active_i           (rd_active),
-      .rise_count_i       (rise_count),
-      .fall_count_i       (fall_count),
-      .index_o            (stamp_index),
-      .lane_i             (stamp_lane),
-      .clear_o            (stamp_clear),
-      .tod_sec_i          (tod_sec_i),
-      .tod_ns_i           (tod_ns_i),
-      .tod_frac_i         (tod_frac_i),
-      .tod_step_epoch_i   (tod_step_epoch_i),
-      .link_epoch_i       (link_epoch_o),
-      .dmtd_rx_avg_i      (dmtd_rx_avg_i),
-      .dmtd_rx_avg_valid_i(dmtd_rx_avg_valid_i),
-      .dmtd_rx_avg_epoch_i(dmtd_rx_avg_epoch_i),
-      .rx_ts_valid_o      (rx_ts_valid_o),
-      .rx_ts_fnum_o       (rx_ts_fnum_o),
-      .rx_ts_o            (rx_ts_o),
-      .rx_ts_coarse_o     (rx_ts_coarse_o),
-      .rx_ts_step_epoch_o (rx_ts_step_epoch_o),
-      .rx_ts_link_epoch_o (rx_ts_link_epoch_o)
+      .clk_ref_i         (clk_ref_i),
+      .rst_ref_n_i       (rst_ref_n_i),
+      .active_i          (rd_active),
+      .rise_count_i      (rise_count),
+      .fall_count_i      (fall_count),
+      .index_o           (stamp_index),
+      .lane_i            (stamp_lane),
+      .clear_o           (stamp_clear),
+      .tod_sec_i         (tod_sec_i),
+      .tod_ns_i          (tod_ns_i),
+      .tod_frac_i        (tod_frac_i),
+      .tod_step_epoch_i  (tod_step_epoch_i),
+      .link_epoch_i      (link_epoch_o),
+      .dmtd_stamp_fine_i (dmtd_stamp_fine_i),
+      .dmtd_stamp_sel_i  (dmtd_stamp_sel_i),
+      .dmtd_stamp_phase_i(dmtd_stamp_phase_i),
+      .dmtd_stamp_epoch_i(dmtd_stamp_epoch_i),
+      .rx_ts_valid_o     (rx_ts_valid_o),
+      .rx_ts_fnum_o      (rx_ts_fnum_o),
+      .rx_ts_o           (rx_ts_o),
+      .rx_ts_coarse_o    (rx_ts_coarse_o),
+      .rx_ts_step_epoch_o(rx_ts_step_epoch_o),
+      .rx_ts_link_epoch_o(rx_ts_link_epoch_o)
   );
 
   vp_mac_link u_link (

@@ -18,9 +18,10 @@ module vp_mac_stamp #(
     input wire [              15:0] tod_frac_i,
     input wire [               7:0] tod_step_epoch_i,
     input wire [               7:0] link_epoch_i,
-    input wire [VP_DMTD_LOG2+4-1:0] dmtd_rx_avg_i,
-    input wire                      dmtd_rx_avg_valid_i,
-    input wire [               7:0] dmtd_rx_avg_epoch_i,
+    input wire                      dmtd_stamp_fine_i,
+    input wire [               1:0] dmtd_stamp_sel_i,
+    input wire [VP_DMTD_LOG2+6-1:0] dmtd_stamp_phase_i,
+    input wire [               7:0] dmtd_stamp_epoch_i,
 
     // receive timestamp
     output reg        rx_ts_valid_o,
@@ -36,9 +37,8 @@ module vp_mac_stamp #(
   `include "vp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer AVG_W = VP_DMTD_LOG2 + VP_AVG_FRAC_W;
-  localparam integer CYCLE_NS_W = 4;
-  localparam integer PHASE_W = CYCLE_NS_W + VP_FRAC_W;
+  localparam integer STAMP_W = VP_DMTD_LOG2 + VP_AVG_FRAC_W + 2;
+  localparam integer PHASE_W = STAMP_W + VP_FRAC_W - VP_DMTD_LOG2;
   localparam integer MAG_NS_W = 7;
   localparam integer MAG_W = MAG_NS_W + VP_FRAC_W;
 
@@ -61,9 +61,10 @@ module vp_mac_stamp #(
   reg  [      VP_EPOCH_W-1:0] fall_link_r;
 
   // phase
-  reg  [           AVG_W-1:0] avg_r;
-  reg                         avg_valid_r;
-  reg  [      VP_EPOCH_W-1:0] avg_epoch_r;
+  reg                         stamp_fine_r;
+  reg  [                 1:0] stamp_sel_r;
+  reg  [         STAMP_W-1:0] stamp_phase_r;
+  reg  [      VP_EPOCH_W-1:0] stamp_epoch_r;
   wire                        fine;
   wire [                 1:0] quarter;
   wire                        use_fall;
@@ -135,23 +136,25 @@ module vp_mac_stamp #(
   // phase registers
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
-      avg_r       <= {AVG_W{1'b0}};
-      avg_valid_r <= 1'b0;
-      avg_epoch_r <= {VP_EPOCH_W{1'b0}};
+      stamp_fine_r  <= 1'b0;
+      stamp_sel_r   <= 2'b00;
+      stamp_phase_r <= {STAMP_W{1'b0}};
+      stamp_epoch_r <= {VP_EPOCH_W{1'b0}};
     end else begin
-      avg_r       <= dmtd_rx_avg_i;
-      avg_valid_r <= dmtd_rx_avg_valid_i;
-      avg_epoch_r <= dmtd_rx_avg_epoch_i;
+      stamp_fine_r  <= dmtd_stamp_fine_i;
+      stamp_sel_r   <= dmtd_stamp_sel_i;
+      stamp_phase_r <= dmtd_stamp_phase_i;
+      stamp_epoch_r <= dmtd_stamp_epoch_i;
     end
   end
 
   // an rx edge in the first or last quarter of the ref cycle is close to the
   // rising ref edge, so the falling-edge capture is the one with margin.
-  assign fine = avg_valid_r && avg_epoch_r == link_epoch_i;
-  assign quarter = avg_r[AVG_W-1:AVG_W-2];
+  assign fine = stamp_fine_r && stamp_epoch_r == link_epoch_i;
+  assign quarter = stamp_sel_r;
   assign use_fall = fine && (quarter == 2'b00 || quarter == 2'b11);
   assign late = fine && quarter == 2'b11;
-  assign phase_units = {avg_r, {(PHASE_W - AVG_W) {1'b0}}};
+  assign phase_units = {stamp_phase_r, {(PHASE_W - STAMP_W) {1'b0}}};
 
   assign sel_count = use_fall ? fall_prev_r : rise_prev_r;
   assign sel_tod = use_fall ? fall_tod_r : rise_tod_r;
@@ -159,8 +162,9 @@ module vp_mac_stamp #(
   assign index_o = proc_r;
 
   assign back_ns = (late ? BACK_NS_LATE : BACK_NS_EARLY) - (lane_i ? LANE1_NS : LANE0_NS);
+  // the stamp phase is signed, a little below zero or above 16 ns at the wrap
   assign mag = {back_ns, {VP_FRAC_W{1'b0}}} -
-      (fine ? {{(MAG_W - PHASE_W) {1'b0}}, phase_units} : {MAG_W{1'b0}});
+      (fine ? {{(MAG_W - PHASE_W) {phase_units[PHASE_W-1]}}, phase_units} : {MAG_W{1'b0}});
 
   // subtract the magnitude, borrowing from the seconds below zero ns
   assign low_diff = {1'b0, s1_tod_r[VP_TS_NS_LSB+MAG_NS_W-1:0]} - {1'b0, s1_mag_r};

@@ -303,7 +303,14 @@ module vp_top #(
   wire                       smp_ext_slip;
   wire [          AVG_W-1:0] rx_avg;
   wire                       rx_avg_valid;
+  // vp_mac takes the epoch that comes with the stamp phase
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [     VP_EPOCH_W-1:0] rx_avg_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       rx_stamp_fine;
+  wire [                1:0] rx_stamp_sel;
+  wire [        AVG_W+2-1:0] rx_stamp_phase;
+  wire [     VP_EPOCH_W-1:0] rx_stamp_epoch;
   wire [          AVG_W-1:0] ext_avg;
   wire                       ext_avg_valid;
   wire                       dmtd_up;
@@ -414,9 +421,10 @@ module vp_top #(
       .tod_ns_i            (tod_ns),
       .tod_frac_i          (tod_frac),
       .tod_step_epoch_i    (tod_step_epoch),
-      .dmtd_rx_avg_i       (rx_avg),
-      .dmtd_rx_avg_valid_i (rx_avg_valid),
-      .dmtd_rx_avg_epoch_i (rx_avg_epoch),
+      .dmtd_stamp_fine_i   (rx_stamp_fine),
+      .dmtd_stamp_sel_i    (rx_stamp_sel),
+      .dmtd_stamp_phase_i  (rx_stamp_phase),
+      .dmtd_stamp_epoch_i  (rx_stamp_epoch),
       .link_up_o           (link_up),
       .link_epoch_o        (link_epoch),
       .link_bitslide_o     (link_bitslide),
@@ -598,6 +606,10 @@ module vp_top #(
       .rx_avg_epoch_o    (rx_avg_epoch),
       .ext_avg_o         (ext_avg),
       .ext_avg_valid_o   (ext_avg_valid),
+      .rx_stamp_fine_o   (rx_stamp_fine),
+      .rx_stamp_sel_o    (rx_stamp_sel),
+      .rx_stamp_phase_o  (rx_stamp_phase),
+      .rx_stamp_epoch_o  (rx_stamp_epoch),
       .dmtd_up_o         (dmtd_up)
   );
 

@@ -67,6 +67,67 @@ module vp_dmtd_checker (
 
 endmodule
 
+module vp_dmtd_stamp_checker #(
+    parameter int LOG2 = 14
+) (
+    input logic            clk_ref_i,
+    input logic            rst_ref_n_i,
+    input logic [LOG2+3:0] rx_avg_o,
+    input logic            rx_avg_valid_o,
+    input logic [     7:0] rx_avg_epoch_o,
+    input logic            dmtd_up_o,
+    input logic            rx_stamp_fine_o,
+    input logic [     1:0] rx_stamp_sel_o,
+    input logic [LOG2+5:0] rx_stamp_phase_o,
+    input logic [     7:0] rx_stamp_epoch_o
+);
+
+  localparam longint N = longint'(1) << LOG2;
+  localparam longint QUARTER = 4 * N;
+  localparam longint DEV_MAX = N / 4;
+
+  // random initial state is only settled once time has advanced past zero
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
+  longint phase;
+  longint low;
+  assign phase = longint'($signed(rx_stamp_phase_o));
+  assign low   = longint'(rx_stamp_sel_o) * QUARTER;
+
+  a_stamp_zero_when_coarse :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      !rx_stamp_fine_o |-> rx_stamp_sel_o == 2'b00 && rx_stamp_phase_o == '0 &&
+      rx_stamp_epoch_o == 8'd0);
+
+  a_stamp_phase_range :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      rx_stamp_fine_o |-> phase >= -DEV_MAX && phase <= 16 * N + DEV_MAX - 1);
+
+  // the capture choice is the quarter of the newest phase, within D_MAX of the stamp phase
+  a_stamp_sel_near_phase :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      rx_stamp_fine_o |-> phase >= low - DEV_MAX && phase <= low + QUARTER - 16 + DEV_MAX);
+
+  // the stamp phase is the previous average, unwrapped
+  a_stamp_is_average :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      rx_stamp_fine_o |-> (phase - longint'($past(rx_avg_o))) % (16 * N) == 0);
+
+  a_stamp_falls_with_average :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      !rx_avg_valid_o |=> !rx_stamp_fine_o);
+
+  a_stamp_epoch :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      rx_stamp_fine_o |-> rx_stamp_epoch_o == $past(rx_avg_epoch_o));
+
+  a_stamp_needs_dmtd :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i || !started)
+      !dmtd_up_o |=> ##1 !rx_stamp_fine_o);
+
+endmodule
+
 module vp_dmtd_avg_checker (
     input logic       clk_i,
     input logic       rst_n_i,
@@ -149,6 +210,21 @@ bind vp_dmtd vp_dmtd_checker u_dmtd_checker (
     .x_rx_valid    (x_rx_valid),
     .rx_avg_valid_o(rx_avg_valid_o),
     .dmtd_up_o     (dmtd_up_o)
+);
+
+bind vp_dmtd vp_dmtd_stamp_checker #(
+    .LOG2(VP_DMTD_LOG2)
+) u_stamp_checker (
+    .clk_ref_i       (clk_ref_i),
+    .rst_ref_n_i     (rst_ref_n_i),
+    .rx_avg_o        (rx_avg_o),
+    .rx_avg_valid_o  (rx_avg_valid_o),
+    .rx_avg_epoch_o  (rx_avg_epoch_o),
+    .dmtd_up_o       (dmtd_up_o),
+    .rx_stamp_fine_o (rx_stamp_fine_o),
+    .rx_stamp_sel_o  (rx_stamp_sel_o),
+    .rx_stamp_phase_o(rx_stamp_phase_o),
+    .rx_stamp_epoch_o(rx_stamp_epoch_o)
 );
 
 bind vp_dmtd_avg vp_dmtd_avg_checker u_avg_checker (

@@ -24,6 +24,11 @@ localparam integer VP_PER_W = 24;
 localparam integer VP_AVG_FRAC_W = 4;
 localparam integer VP_HYST_W = 8;
 
+// stamp phase limits as shifts of N: age 4N, slope N/256, deviation N/4
+localparam integer VP_STAMP_AGE_SHIFT = 2;
+localparam integer VP_STAMP_SLOPE_SHIFT = 8;
+localparam integer VP_STAMP_DEV_SHIFT = 2;
+
 // oscillator control
 localparam integer VP_DAC_W = 16;
 localparam integer VP_SPI_DIV_W = 8;

@@ -41,6 +41,8 @@ module tb_dmtd;
   real rx_period_fs;
   real rx_phase_fs;
   bit rx_stop;
+  real ref_shift_fs;
+  bit hlp_stop;
   real ext_phase_fs;
   bit clocks_on;
 
@@ -77,6 +79,10 @@ module tb_dmtd;
   logic [7:0] rx_avg_epoch_a[NUM_DUTS];
   logic [17:0] ext_avg_a[NUM_DUTS];
   logic ext_avg_valid_a[NUM_DUTS];
+  logic rx_stamp_fine_a[NUM_DUTS];
+  logic [1:0] rx_stamp_sel_a[NUM_DUTS];
+  logic [19:0] rx_stamp_phase_a[NUM_DUTS];
+  logic [7:0] rx_stamp_epoch_a[NUM_DUTS];
   logic dmtd_up_a[NUM_DUTS];
 
   // selected build
@@ -99,6 +105,10 @@ module tb_dmtd;
   logic [7:0] rx_avg_epoch;
   logic [17:0] ext_avg;
   logic ext_avg_valid;
+  logic rx_stamp_fine;
+  logic [1:0] rx_stamp_sel;
+  logic [19:0] rx_stamp_phase;
+  logic [7:0] rx_stamp_epoch;
   logic dmtd_up;
 
   // monitor state
@@ -119,6 +129,7 @@ module tb_dmtd;
   real worst_ext_avg_ps;
   int errors;
   longint ref_slips;
+  longint ref_slips_rx_ok;
   longint rx_slips;
   longint ext_slips;
   longint samples_since_mark;
@@ -170,7 +181,7 @@ module tb_dmtd;
     wait (clocks_on);
     k = 0;
     forever begin
-      base = real'(k) * REF_PERIOD_FS;
+      base = real'(k) * REF_PERIOD_FS + ref_shift_fs;
       wait_until(base + gauss(0, jitter_fs));
       ref_clk = 1'b1;
       wait_until(base + REF_PERIOD_FS / 2.0 + gauss(0, jitter_fs));
@@ -225,6 +236,11 @@ module tb_dmtd;
     real t;
     wait (clocks_on);
     forever begin
+      if (hlp_stop) begin
+        wait (!hlp_stop);
+        hlp_t0 = $realtime;
+        hlp_k  = 0;
+      end
       t = hlp_t0 + real'(hlp_k) * hlp_period_fs;
       wait_until(t);
       hlp_clk = 1'b1;
@@ -281,6 +297,10 @@ module tb_dmtd;
       .rx_avg_epoch  (rx_avg_epoch_a[0]),
       .ext_avg       (ext_avg_a[0]),
       .ext_avg_valid (ext_avg_valid_a[0]),
+      .rx_stamp_fine (rx_stamp_fine_a[0]),
+      .rx_stamp_sel  (rx_stamp_sel_a[0]),
+      .rx_stamp_phase(rx_stamp_phase_a[0]),
+      .rx_stamp_epoch(rx_stamp_epoch_a[0]),
       .dmtd_up       (dmtd_up_a[0])
   );
 
@@ -319,6 +339,10 @@ module tb_dmtd;
       .rx_avg_epoch  (rx_avg_epoch_a[1]),
       .ext_avg       (ext_avg_a[1]),
       .ext_avg_valid (ext_avg_valid_a[1]),
+      .rx_stamp_fine (rx_stamp_fine_a[1]),
+      .rx_stamp_sel  (rx_stamp_sel_a[1]),
+      .rx_stamp_phase(rx_stamp_phase_a[1]),
+      .rx_stamp_epoch(rx_stamp_epoch_a[1]),
       .dmtd_up       (dmtd_up_a[1])
   );
 
@@ -357,6 +381,10 @@ module tb_dmtd;
       .rx_avg_epoch  (rx_avg_epoch_a[2]),
       .ext_avg       (ext_avg_a[2]),
       .ext_avg_valid (ext_avg_valid_a[2]),
+      .rx_stamp_fine (rx_stamp_fine_a[2]),
+      .rx_stamp_sel  (rx_stamp_sel_a[2]),
+      .rx_stamp_phase(rx_stamp_phase_a[2]),
+      .rx_stamp_epoch(rx_stamp_epoch_a[2]),
       .dmtd_up       (dmtd_up_a[2])
   );
 
@@ -380,6 +408,10 @@ module tb_dmtd;
     rx_avg_epoch = rx_avg_epoch_a[sel];
     ext_avg = ext_avg_a[sel];
     ext_avg_valid = ext_avg_valid_a[sel];
+    rx_stamp_fine = rx_stamp_fine_a[sel];
+    rx_stamp_sel = rx_stamp_sel_a[sel];
+    rx_stamp_phase = rx_stamp_phase_a[sel];
+    rx_stamp_epoch = rx_stamp_epoch_a[sel];
     dmtd_up = dmtd_up_a[sel];
   end
 
@@ -408,6 +440,7 @@ module tb_dmtd;
       errors++;
     end
     if (smp_valid) monitor_sample();
+    stamp_model_step();
   end
 
   task automatic monitor_sample();
@@ -418,6 +451,7 @@ module tb_dmtd;
     if (smp_ext_ok) ext_ok_count++;
     samples_since_mark++;
     if (smp_ref_slip) ref_slips++;
+    if (smp_ref_slip && smp_rx_ok) ref_slips_rx_ok++;
     if (smp_rx_slip) rx_slips++;
     if (smp_ext_slip) ext_slips++;
     if (slip_check_ref && smp_ref_slip) begin
@@ -450,6 +484,122 @@ module tb_dmtd;
         errors++;
       end
     end
+  endtask
+
+  // stamp phase rule of the specification, evaluated on the ports of vp_dmtd
+  bit m_usable;
+  longint m_phase;
+  longint m_slope;
+  longint m_age;
+  bit m_avg_valid;
+  bit m_fine;
+  int m_sel;
+  longint m_stamp;
+  int m_epoch;
+  bit stamp_truth_check;
+  longint stamp_fine_cycles;
+  longint stamp_wrap_cycles;
+  longint stamp_mismatches;
+  real worst_stamp_ps;
+  real worst_margin_ps = 16000.0;
+
+  function automatic longint signed_mod(longint value, longint range);
+    longint r;
+    r = value % range;
+    if (r < 0) r += range;
+    if (r >= range / 2) r -= range;
+    return r;
+  endfunction
+
+  // rx-to-ref phase at time t, allowing for an rx frequency offset and a ref shift
+  function automatic real rx_truth_fs(real t);
+    real k;
+    real phase;
+    k = $floor((t - rx_phase_fs) / rx_period_fs);
+    phase = rx_phase_fs - ref_shift_fs + k * (rx_period_fs - REF_PERIOD_FS);
+    return phase - REF_PERIOD_FS * $floor(phase / REF_PERIOD_FS);
+  endfunction
+
+  task automatic stamp_model_reset();
+    m_usable = 1'b0;
+    m_phase = 0;
+    m_slope = 0;
+    m_age = 0;
+    m_avg_valid = 1'b0;
+    m_fine = 1'b0;
+    m_sel = 0;
+    m_stamp = 0;
+    m_epoch = 0;
+  endtask
+
+  task automatic stamp_check_outputs();
+    longint got;
+    real err_ps;
+    real margin_ps;
+    real capture_fs;
+    got = longint'($signed(rx_stamp_phase));
+    if (rx_stamp_fine != m_fine || int'(rx_stamp_sel) != m_sel || got != m_stamp ||
+        int'(rx_stamp_epoch) != m_epoch) begin
+      if (stamp_mismatches < 10)
+        $error("stamp outputs fine %0d sel %0d phase %0d epoch %0d, rule gives %0d %0d %0d %0d",
+               rx_stamp_fine, rx_stamp_sel, got, rx_stamp_epoch, m_fine, m_sel, m_stamp, m_epoch);
+      stamp_mismatches++;
+      errors++;
+    end
+    if (!rx_stamp_fine) return;
+    stamp_fine_cycles++;
+    if (got < 0 || got >= 16 * longint'(n_steps)) stamp_wrap_cycles++;
+    if (!stamp_truth_check) return;
+
+    // within the bound of the stamp phase, and the chosen capture clear of the rx edge
+    err_ps = wrap(real'(got) * unit_fs - rx_truth_fs($realtime), REF_PERIOD_FS) / 1000.0;
+    capture_fs = (rx_stamp_sel == 2'b01 || rx_stamp_sel == 2'b10) ? 0.0 : REF_PERIOD_FS / 2.0;
+    margin_ps = fabs(wrap(rx_truth_fs($realtime) - capture_fs, REF_PERIOD_FS)) / 1000.0;
+    if (fabs(err_ps) > worst_stamp_ps) worst_stamp_ps = fabs(err_ps);
+    if (margin_ps < worst_margin_ps) worst_margin_ps = margin_ps;
+    if (fabs(err_ps) > 750.0 || margin_ps < 3500.0) begin
+      if (stamp_mismatches < 10)
+        $error("stamp phase %0d sel %0d: off the truth by %0.1f ps, capture %0.1f ps from the edge",
+               got, rx_stamp_sel, err_ps, margin_ps);
+      stamp_mismatches++;
+      errors++;
+    end
+  endtask
+
+  task automatic stamp_model_step();
+    longint n;
+    longint dev;
+    bit fine;
+    bit lost;
+    if (!rst_ref_n) begin
+      stamp_model_reset();
+      return;
+    end
+    stamp_check_outputs();
+
+    // conditions of this cycle give the outputs of the next
+    n = longint'(n_steps);
+    dev = signed_mod(longint'(rx_avg) - 16 * m_phase, 16 * n);
+    fine = rx_avg_valid && m_usable && m_age <= 4 * n && m_slope <= n / 256 &&
+        m_slope >= -n / 256 && dev <= n / 4 && dev >= -n / 4;
+    m_fine = fine;
+    m_sel = fine ? int'(m_phase * 4 / n) : 0;
+    m_stamp = fine ? 16 * m_phase + dev : 0;
+    m_epoch = fine ? int'(rx_avg_epoch) : 0;
+
+    // newest record
+    lost = !dmtd_up || (m_avg_valid && !rx_avg_valid);
+    m_avg_valid = rx_avg_valid;
+    if (smp_valid && smp_rx_ok && !smp_rx_slip && !smp_ref_slip) begin
+      m_phase = longint'(smp_rx_phase);
+      m_slope = longint'(smp_rx_period) - longint'(smp_ref_period);
+      m_age = 0;
+      m_usable = 1'b1;
+    end else begin
+      m_age++;
+      if (smp_valid && smp_rx_ok) m_usable = 1'b0;
+    end
+    if (lost) m_usable = 1'b0;
   endtask
 
   // ref-domain helpers
@@ -958,6 +1108,148 @@ module tb_dmtd;
     end
   endtask
 
+  // stamp phase: waits until the stamp phase is known, then watches it
+  task automatic wait_stamp_fine(int max_samples, string what);
+    longint limit;
+    limit = sample_count + max_samples;
+    while (!rx_stamp_fine) begin
+      if (sample_count > limit) begin
+        $error("%s: stamp phase not known after %0d samples", what, max_samples);
+        errors++;
+        break;
+      end
+      ref_wait(1);
+    end
+  endtask
+
+  task automatic watch_stamp(int samples, output longint fine_cycles);
+    longint first;
+    first = stamp_fine_cycles;
+    wait_samples(samples);
+    fine_cycles = stamp_fine_cycles - first;
+  endtask
+
+  // points on both sides of the wrap and on the quarter boundaries
+  task automatic test_stamp_wrap();
+    real points[8];
+    longint fine_cycles;
+    points[0] = REF_PERIOD_FS - 0.01e3;
+    points[1] = 0.01e3;
+    points[2] = REF_PERIOD_FS - 0.1e3;
+    points[3] = 0.1e3;
+    points[4] = 4.0e6;
+    points[5] = 8.0e6;
+    points[6] = 12.0e6;
+    points[7] = 6.3e6;
+    slip_check_ref = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      stamp_truth_check = 1'b0;
+      rx_phase_fs = points[i];
+      settle_rx($sformatf("stamp point %0d", i));
+      stamp_truth_check = 1'b1;
+      wait_stamp_fine(8 << avg_log2, $sformatf("stamp point %0d", i));
+      watch_stamp(24, fine_cycles);
+      if (fine_cycles == 0) begin
+        $error("stamp point %0d: stamp phase never known", i);
+        errors++;
+      end
+      $display("stamp point %0d  truth %9.2f ps  stamp phase %0d sel %0d, %0d fine cycles", i,
+               points[i] / 1000.0, $signed(rx_stamp_phase), rx_stamp_sel, fine_cycles);
+    end
+    if (stamp_wrap_cycles == 0) begin
+      $error("the stamp phase never lay beyond the wrap of the newest sample");
+      errors++;
+    end
+  endtask
+
+  // rx off frequency: fine only while the slope is within N/256
+  task automatic test_stamp_slope();
+    int expect_fine;
+    longint good;
+    longint fine_cycles;
+    if (!$value$plusargs("expect_fine=%d", expect_fine)) expect_fine = 1;
+    rx_phase_fs = 2.0e6;
+    slip_check_ref = 1'b1;
+    wait_samples(3);
+    link_bounce(8);
+    stamp_truth_check = 1'b1;
+    wait_rx_valid(4 << avg_log2, good);
+    watch_stamp(300, fine_cycles);
+    if (expect_fine != 0 && fine_cycles == 0) begin
+      $error("rx at %0.1f ppm: stamp phase never known", rx_ppm);
+      errors++;
+    end
+    if (expect_fine == 0 && stamp_fine_cycles != 0) begin
+      $error("rx at %0.1f ppm: stamp phase known in %0d cycles", rx_ppm, stamp_fine_cycles);
+      errors++;
+    end
+    $display("rx at %0.1f ppm: slope %0d, %0d fine cycles in 300 samples", rx_ppm,
+             longint'(smp_rx_period) - longint'(smp_ref_period), fine_cycles);
+  endtask
+
+  // helper stopped: no sample arrives and the newest record ages out
+  task automatic test_stamp_age();
+    longint start;
+    longint fell;
+    rx_phase_fs = 9.9e6;
+    slip_check_ref = 1'b1;
+    stamp_truth_check = 1'b1;
+    settle_rx("before the helper stops");
+    wait_stamp_fine(8 << avg_log2, "before the helper stops");
+    wait_samples(1);
+    ref_wait(20);
+    slip_check_ref = 1'b0;
+    slip_check_rx = 1'b0;
+    raw_check_rx = 1'b0;
+    hlp_stop = 1'b1;
+    start = ref_cycles;
+    fell = -1;
+    while (ref_cycles - start < 6 * longint'(n_steps)) begin
+      ref_wait(1);
+      if (fell < 0 && !rx_stamp_fine) fell = ref_cycles - start;
+    end
+    if (fell < 0 || !rx_avg_valid || rx_stamp_fine) begin
+      $error("helper stopped: stamp phase still known (fell after %0d cycles, average valid %0d)",
+             fell, rx_avg_valid);
+      errors++;
+    end
+    $display("helper stopped: stamp phase unknown after %0d ref cycles, average still valid",
+             fell);
+    hlp_stop = 1'b0;
+    wait_samples(3);
+    raw_check_rx = 1'b1;
+    slip_check_rx = 1'b1;
+    slip_check_ref = 1'b1;
+    wait_stamp_fine(8 << avg_log2, "after the helper restarts");
+  endtask
+
+  // ref clock shifted: a ref slip drops the record while the average stays valid
+  task automatic test_stamp_slip();
+    longint slips_before;
+    rx_phase_fs = 5.3e6;
+    slip_check_ref = 1'b1;
+    stamp_truth_check = 1'b1;
+    settle_rx("before the ref shift");
+    wait_stamp_fine(8 << avg_log2, "before the ref shift");
+    wait_samples(2);
+    slip_check_ref = 1'b0;
+    slip_check_rx = 1'b0;
+    raw_check_rx = 1'b0;
+    stamp_truth_check = 1'b0;
+    slips_before = ref_slips_rx_ok;
+    ref_shift_fs = 3.0e6;
+    while (ref_slips_rx_ok == slips_before) ref_wait(1);
+    ref_wait(1);
+    if (!rx_avg_valid || rx_stamp_fine) begin
+      $error("ref slip: stamp phase %0d with the average valid %0d", rx_stamp_fine, rx_avg_valid);
+      errors++;
+    end
+    wait_samples(2);
+    stamp_truth_check = 1'b1;
+    wait_stamp_fine(8 << avg_log2, "after the ref shift");
+    wait_samples(24);
+  endtask
+
   initial begin
     real start_time;
     if (!$value$plusargs("test=%s", test_name)) test_name = "acc";
@@ -993,6 +1285,8 @@ module tb_dmtd;
     rx_period_fs = REF_PERIOD_FS / (1.0 + rx_ppm * 1.0e-6);
     rx_phase_fs = 0.0;
     ext_phase_fs = 0.0;
+    ref_shift_fs = 0.0;
+    stamp_model_reset();
 
     cfg_hyst = 8'(hyst);
     cfg_avg_log2 = 4'(avg_log2);
@@ -1013,6 +1307,10 @@ module tb_dmtd;
       "ref_reset": test_ref_reset();
       "noext": test_noext();
       "offfreq": test_offfreq();
+      "stamp_wrap": test_stamp_wrap();
+      "stamp_slope": test_stamp_slope();
+      "stamp_age": test_stamp_age();
+      "stamp_slip": test_stamp_slip();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
 
@@ -1022,6 +1320,8 @@ module tb_dmtd;
              worst_avg_ps);
     $display("worst raw ext error %0.3f ps, worst ext average error %0.3f ps", worst_ext_raw_ps,
              worst_ext_avg_ps);
+    $display("stamp phase known in %0d cycles (%0d beyond the wrap), worst error %0.3f ps, worst capture margin %0.1f ps",
+             stamp_fine_cycles, stamp_wrap_cycles, worst_stamp_ps, worst_margin_ps);
     $display("simulated %0.3f ms", ($realtime - start_time) / 1.0e12);
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     $display("PASS %s", test_name);

@@ -33,6 +33,10 @@ module tb_dmtd_dut #(
     output logic [ 7:0] rx_avg_epoch,
     output logic [17:0] ext_avg,
     output logic        ext_avg_valid,
+    output logic        rx_stamp_fine,
+    output logic [ 1:0] rx_stamp_sel,
+    output logic [19:0] rx_stamp_phase,
+    output logic [ 7:0] rx_stamp_epoch,
     output logic        dmtd_up
 );
 
@@ -43,6 +47,7 @@ module tb_dmtd_dut #(
   logic [LOG2-1:0] ext_phase;
   logic [AVG_W-1:0] rx_average;
   logic [AVG_W-1:0] ext_average;
+  logic [AVG_W+1:0] stamp_phase;
 
   vp_rst_sync u_rst_dmtd (
       .clk_i  (clk_dmtd),
@@ -89,6 +94,10 @@ module tb_dmtd_dut #(
       .rx_avg_epoch_o  (rx_avg_epoch),
       .ext_avg_o       (ext_average),
       .ext_avg_valid_o (ext_avg_valid),
+      .rx_stamp_fine_o (rx_stamp_fine),
+      .rx_stamp_sel_o  (rx_stamp_sel),
+      .rx_stamp_phase_o(stamp_phase),
+      .rx_stamp_epoch_o(rx_stamp_epoch),
       .dmtd_up_o       (dmtd_up)
   );
 
@@ -96,5 +105,6 @@ module tb_dmtd_dut #(
   assign smp_ext_phase = 14'(ext_phase);
   assign rx_avg = 18'(rx_average);
   assign ext_avg = 18'(ext_average);
+  assign rx_stamp_phase = 20'($signed(stamp_phase));
 
 endmodule

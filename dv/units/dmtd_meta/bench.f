@@ -7,6 +7,7 @@ rtl/lib/vp_hold_xfer.v
 rtl/vp_dmtd_chan.v
 rtl/vp_dmtd_pair.v
 rtl/vp_dmtd_avg.v
+rtl/vp_dmtd_stamp.v
 rtl/vp_dmtd.v
 dv/checkers/vp_hold_xfer_checker.sv
 dv/checkers/vp_dmtd_checker.sv

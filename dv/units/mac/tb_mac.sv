@@ -7,6 +7,7 @@ module tb_mac;
 
   localparam int LOG2 = 14;
   localparam int AVG_W = LOG2 + 4;
+  localparam int STAMP_W = AVG_W + 2;
   localparam longint UNITS_NS = 65536;
   localparam longint NS_SEC = 1000000000;
   localparam longint UNITS_SEC = NS_SEC * UNITS_NS;
@@ -153,13 +154,14 @@ module tb_mac;
     return (sec - SEC_BASE) * UNITS_SEC + ns * UNITS_NS + longint'(ts[15:0]);
   endfunction
 
-  // averaged phase, supplied equal to the truth
+  // stamp phase, supplied equal to the truth
   real phase_ps = 11000.0;
-  logic [AVG_W-1:0] avg = '0;
-  logic avg_valid = 1'b1;
-  bit avg_epoch_wrong = 1'b0;
+  logic [1:0] stamp_sel = '0;
+  logic [STAMP_W-1:0] stamp_phase = '0;
+  logic stamp_fine = 1'b1;
+  bit stamp_epoch_wrong = 1'b0;
   wire [7:0] link_epoch;
-  wire [7:0] avg_epoch = link_epoch + (avg_epoch_wrong ? 8'd1 : 8'd0);
+  wire [7:0] stamp_epoch = link_epoch + (stamp_epoch_wrong ? 8'd1 : 8'd0);
 
   // pcs and stream signals
   logic [15:0] pcs_rx_data = '0;
@@ -201,53 +203,54 @@ module tb_mac;
   vp_mac #(
       .VP_DMTD_LOG2(LOG2)
   ) dut (
-      .clk_ref_i          (clk_ref),
-      .rst_ref_n_i        (rst_ref_n),
-      .clk_rx_i           (clk_rx),
-      .rst_rx_n_i         (rst_rx_n),
-      .pcs_rx_data_i      (pcs_rx_data),
-      .pcs_rx_dv_i        (pcs_rx_dv),
-      .pcs_rx_er_i        (pcs_rx_er),
-      .pcs_rx_sync_i      (pcs_rx_sync),
-      .pcs_rx_bitslide_i  (pcs_rx_bitslide),
-      .pcs_tx_data_o      (pcs_tx_data),
-      .pcs_tx_en_o        (pcs_tx_en),
-      .pcs_tx_er_o        (pcs_tx_er),
-      .tod_sec_i          (tod_sec),
-      .tod_ns_i           (tod_ns),
-      .tod_frac_i         (tod_frac),
-      .tod_step_epoch_i   (step_epoch),
-      .dmtd_rx_avg_i      (avg),
-      .dmtd_rx_avg_valid_i(avg_valid),
-      .dmtd_rx_avg_epoch_i(avg_epoch),
-      .link_up_o          (link_up),
-      .link_epoch_o       (link_epoch),
-      .link_bitslide_o    (link_bitslide),
-      .rx_valid_o         (rx_valid),
-      .rx_data_o          (rx_data),
-      .rx_sof_o           (rx_sof),
-      .rx_eof_o           (rx_eof),
-      .rx_last_one_o      (rx_last_one),
-      .rx_status_o        (rx_status),
-      .rx_fnum_o          (rx_fnum),
-      .rx_ts_valid_o      (rx_ts_valid),
-      .rx_ts_fnum_o       (rx_ts_fnum),
-      .rx_ts_o            (rx_ts),
-      .rx_ts_coarse_o     (rx_ts_coarse),
-      .rx_ts_step_epoch_o (rx_ts_step_epoch),
-      .rx_ts_link_epoch_o (rx_ts_link_epoch),
-      .tx_valid_i         (tx_valid),
-      .tx_data_i          (tx_data),
-      .tx_sof_i           (tx_sof),
-      .tx_eof_i           (tx_eof),
-      .tx_last_one_i      (tx_last_one),
-      .tx_tag_i           (tx_tag),
-      .tx_ready_o         (tx_ready),
-      .tx_ts_valid_o      (tx_ts_valid),
-      .tx_ts_tag_o        (tx_ts_tag),
-      .tx_ts_o            (tx_ts),
-      .tx_ts_step_epoch_o (tx_ts_step_epoch),
-      .mac_evt_o          (mac_evt)
+      .clk_ref_i         (clk_ref),
+      .rst_ref_n_i       (rst_ref_n),
+      .clk_rx_i          (clk_rx),
+      .rst_rx_n_i        (rst_rx_n),
+      .pcs_rx_data_i     (pcs_rx_data),
+      .pcs_rx_dv_i       (pcs_rx_dv),
+      .pcs_rx_er_i       (pcs_rx_er),
+      .pcs_rx_sync_i     (pcs_rx_sync),
+      .pcs_rx_bitslide_i (pcs_rx_bitslide),
+      .pcs_tx_data_o     (pcs_tx_data),
+      .pcs_tx_en_o       (pcs_tx_en),
+      .pcs_tx_er_o       (pcs_tx_er),
+      .tod_sec_i         (tod_sec),
+      .tod_ns_i          (tod_ns),
+      .tod_frac_i        (tod_frac),
+      .tod_step_epoch_i  (step_epoch),
+      .dmtd_stamp_fine_i (stamp_fine),
+      .dmtd_stamp_sel_i  (stamp_sel),
+      .dmtd_stamp_phase_i(stamp_phase),
+      .dmtd_stamp_epoch_i(stamp_epoch),
+      .link_up_o         (link_up),
+      .link_epoch_o      (link_epoch),
+      .link_bitslide_o   (link_bitslide),
+      .rx_valid_o        (rx_valid),
+      .rx_data_o         (rx_data),
+      .rx_sof_o          (rx_sof),
+      .rx_eof_o          (rx_eof),
+      .rx_last_one_o     (rx_last_one),
+      .rx_status_o       (rx_status),
+      .rx_fnum_o         (rx_fnum),
+      .rx_ts_valid_o     (rx_ts_valid),
+      .rx_ts_fnum_o      (rx_ts_fnum),
+      .rx_ts_o           (rx_ts),
+      .rx_ts_coarse_o    (rx_ts_coarse),
+      .rx_ts_step_epoch_o(rx_ts_step_epoch),
+      .rx_ts_link_epoch_o(rx_ts_link_epoch),
+      .tx_valid_i        (tx_valid),
+      .tx_data_i         (tx_data),
+      .tx_sof_i          (tx_sof),
+      .tx_eof_i          (tx_eof),
+      .tx_last_one_i     (tx_last_one),
+      .tx_tag_i          (tx_tag),
+      .tx_ready_o        (tx_ready),
+      .tx_ts_valid_o     (tx_ts_valid),
+      .tx_ts_tag_o       (tx_ts_tag),
+      .tx_ts_o           (tx_ts),
+      .tx_ts_step_epoch_o(tx_ts_step_epoch),
+      .mac_evt_o         (mac_evt)
   );
 
   // watchdog
@@ -735,7 +738,13 @@ module tb_mac;
   end
 
   // helpers
-  task automatic set_phase(real phi);
+  function automatic longint phase_units(real phi);
+    return longint'($floor(phi * real'(longint'(1) << AVG_W) / REF_PERIOD));
+  endfunction
+
+  // rx clock at phi, stamp phase given as stamped_phi (phi or phi +/- one
+  // ref period across the wrap) and capture choice from newest_phi
+  task automatic set_phase_as(real phi, real stamped_phi, real newest_phi);
     real current;
     real delta;
     @(posedge clk_rx);
@@ -744,9 +753,14 @@ module tb_mac;
     delta   = phi - current;
     if (delta < 0.0) delta = delta + REF_PERIOD;
     rx_stretch = delta;
-    phase_ps = phi;
-    avg = AVG_W'(longint'($floor(phi * real'(longint'(1) << AVG_W) / REF_PERIOD)));
+    phase_ps = stamped_phi;
+    stamp_phase = STAMP_W'(phase_units(stamped_phi));
+    stamp_sel = 2'(phase_units(newest_phi) >> (AVG_W - 2));
     repeat (4) @(posedge clk_rx);
+  endtask
+
+  task automatic set_phase(real phi);
+    set_phase_as(phi, phi, phi);
   endtask
 
   task automatic tod_set(longint value);
@@ -869,18 +883,45 @@ module tb_mac;
     end
     check(stamps_checked == expected, $sformatf("%0d fine stamps checked", stamps_checked));
 
-    // coarse while the average is invalid or of another link epoch
-    avg_valid = 1'b0;
+    // coarse while the stamp phase is unknown or of another link epoch
+    stamp_fine = 1'b0;
     expect_coarse = 1'b1;
     repeat (10) @(posedge clk_ref);
     for (int k = 0; k < 8; k++) queue_frame(70, 1 + k % 2, 2, 0, -2, 1);
     drain(80);
-    avg_valid = 1'b1;
-    avg_epoch_wrong = 1'b1;
+    stamp_fine = 1'b1;
+    stamp_epoch_wrong = 1'b1;
     repeat (10) @(posedge clk_ref);
     for (int k = 0; k < 8; k++) queue_frame(70, 1 + k % 2, 2, 0, -2, 1);
     drain(80);
     check(coarse_checked == 16, $sformatf("%0d coarse stamps checked", coarse_checked));
+  endtask
+
+  // stamp phase from the other side of the wrap, capture choice off its quarter
+  task automatic test_rx_wrap();
+    real cases[$][3] = '{
+        '{15900.0, -100.0, 100.0},
+        '{15750.0, -250.0, 0.0},
+        '{15999.0, -1.0, 200.0},
+        '{100.0, 16100.0, 15900.0},
+        '{240.0, 16240.0, 15999.0},
+        '{1.0, 16001.0, 15800.0},
+        '{4200.0, 4200.0, 3990.0},
+        '{3800.0, 3800.0, 4010.0},
+        '{11800.0, 11800.0, 12010.0},
+        '{12200.0, 12200.0, 11990.0},
+        '{7800.0, 7800.0, 8010.0}
+    };
+    int expected;
+    expected = 0;
+    foreach (cases[c]) begin
+      set_phase_as(cases[c][0], cases[c][1], cases[c][2]);
+      repeat (20) @(posedge clk_ref);
+      for (int k = 0; k < 6; k++) queue_frame(64 + $urandom % 40, 1 + k % 2, 3 + k % 2, 0, -2, 1);
+      drain(80);
+      expected += 6;
+    end
+    check(stamps_checked == expected, $sformatf("%0d fine stamps checked", stamps_checked));
   endtask
 
   task automatic test_rx_rollover();
@@ -907,7 +948,7 @@ module tb_mac;
 
   task automatic test_rx_overflow();
     rx_period = 12800.0;
-    avg_valid = 1'b0;
+    stamp_fine = 1'b0;
     expect_coarse = 1'b1;
     check_stamps = 1'b0;
     overflow_ok = 1'b1;
@@ -1148,6 +1189,7 @@ module tb_mac;
     case (test_name)
       "rx_random":      test_rx_random();
       "rx_phase":       test_rx_phase();
+      "rx_wrap":        test_rx_wrap();
       "rx_rollover":    test_rx_rollover();
       "rx_overflow":    test_rx_overflow();
       "tx_all":         test_tx_all();
