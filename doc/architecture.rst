@@ -112,10 +112,11 @@ Receive timestamp (vp_mac to vp_ptp)
   ``rx_fnum``, presented no later than the frame's ``rx_sof`` word. It carries
   the time at which the octet after the SFD began at the GMII-16 interface:
   the rx clock edge that presented the SFD word plus 8 ns for an SFD in lane
-  0 and 16 ns for an SFD in lane 1. ``rx_ts_coarse`` is set when no valid
-  averaged phase of the current link epoch was available and the stamp is only
-  known to a ref cycle. ``rx_ts_step_epoch`` and ``rx_ts_link_epoch`` are the
-  epochs in force at the capture.
+  0 and 16 ns for an SFD in lane 1. ``rx_ts_coarse`` is set when vp_dmtd gave
+  no stamp phase of the current link epoch, which is the case until the local
+  clock is syntonized to the far one, and the stamp is then only known to a
+  ref cycle. ``rx_ts_step_epoch`` and ``rx_ts_link_epoch`` are the epochs in
+  force at the capture.
 
 Transmit stream (vp_ptp to vp_mac)
   Valid/ready. A frame starts with a word carrying ``tx_sof`` and
@@ -130,12 +131,22 @@ Transmit timestamp (vp_mac to vp_ptp)
   eight cycles of the SFD leaving. Its time uses the rule of the receive
   timestamp on the ref edge that presented the SFD word, so it is exact.
 
-Averaged phase (vp_dmtd to vp_mac)
+Averaged phase (vp_dmtd to vp_servo and vp_csr)
   ``rx_avg`` is the delay from a rising ref edge to the next rising rx edge,
   in units of 16 ns / 2^(LOG2 + 4) (DDMTD steps with four fraction bits).
   ``rx_avg_valid`` is high only while the average holds 2^k samples all taken
   after the current link-up and while the helper is locked, and
   ``rx_avg_epoch`` gives the link epoch that the average belongs to.
+
+Stamp phase (vp_dmtd to vp_mac)
+  ``rx_stamp_phase`` is the rx-to-ref phase at the moment of a receive stamp,
+  in the units of ``rx_avg`` and signed, since it is measured from the ref edge
+  of the newest rx sample and can lie just below zero or just above one ref
+  cycle. ``rx_stamp_sel``, the top two bits of that sample's phase, chooses the
+  capture. Both are valid only while ``rx_stamp_fine`` is high, that is while
+  the newest sample is recent and without slips, the two clocks are
+  syntonized and the average agrees with the sample (DDMTD phase detector,
+  Stamp phase). ``rx_stamp_epoch`` gives their link epoch.
 
 Per-beat samples (vp_dmtd to vp_servo)
   One ``smp_valid`` pulse per ref-channel beat. ``smp_ref_tag`` is the tag of
