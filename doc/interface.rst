@@ -22,6 +22,11 @@ VP_EXTREF_EN        1        0 removes the 10 MHz sampler and channel, the exter
                              states. CTRL.EXTREF then reads 0.
 VP_DMTD_LOG2        14       N = 2^VP_DMTD_LOG2, from 10 to 14. The helper clock
                              must run at 62.5 x N/(N+1) MHz.
+VP_STAMP_STEP       156 x    largest change of the local DAC code between two rx
+                    2^(14 -  records that keeps the stamp phase known and lets a
+                    LOG2)    slave send Delay_Req (DDMTD phase detector, Stamp
+                             phase). The default suits a VCXO of about 1.5 ppb
+                             per code.
 VP_RST_*                     reset value of the register of the same name (see
                              Registers). VP_RST_LOC_NOMINAL and VP_RST_HLP_NOMINAL
                              are also the power-on values of the last DAC codes.

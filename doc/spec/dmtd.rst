@@ -317,7 +317,8 @@ The newest record is updated in the cycle of every ``smp_valid_o`` pulse:
   when \|``loc_last_i`` - c of the previous newest record\| exceeds
   ``VP_STAMP_STEP``, and otherwise counts up to 2;
 * a sample with ``smp_rx_ok_o`` high and either slip flag set marks the
-  newest record unusable until the next sample of the first kind;
+  newest record unusable until the next sample of the first kind and sets
+  the calm count to zero;
 * a sample with ``smp_rx_ok_o`` low leaves the record and its age as they are.
 
 A new record holds from the cycle after the pulse, with age zero, and its age
@@ -325,7 +326,7 @@ then counts ref cycles and saturates at 3N + 1. A reset of the ref side, a
 cycle with ``dmtd_up_o`` low (a dmtd reset seen there) and a cycle in which
 ``rx_avg_valid_o`` is low after a cycle in which it was high mark the record
 unusable and set the calm count to zero, also when a sample of the first
-kind arrives in the same cycle.
+kind arrives in the same cycle. A reset of the ref side also sets c to zero.
 
 Let dev be ``rx_avg_o`` - 16 p taken modulo 16N as a two's complement value
 in [-8N, 8N). The stamp phase is known (``rx_stamp_fine_o`` high) in a cycle
@@ -358,8 +359,9 @@ per beat at every N). The slope of a record is measured over the beat before
 it, so it cannot show a change of the local frequency made after that beat.
 F5 covers the changes made by this node: a load of the local DAC that moves
 the code by more than ``VP_STAMP_STEP`` from the code of the previous record
-makes the stamp phase unknown at once, and it stays unknown until the second
-record after the load, whose slope is measured wholly after it.
+makes the stamp phase unknown at once. The record that sees the load sets the
+calm count to zero, so the stamp phase stays unknown until the second record
+after that one, whose slope is measured wholly after the load.
 ``VP_STAMP_STEP`` is the code change that moves the slope by N/256 steps per
 beat, so while the stamp phase is known the true slope is at most
 2 x N/256 + 2 steps per beat, with 2 steps for the jitter of the two periods.
