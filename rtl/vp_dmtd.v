@@ -1,6 +1,7 @@
 module vp_dmtd #(
-    parameter integer VP_EXTREF_EN = 1,
-    parameter integer VP_DMTD_LOG2 = 14
+    parameter integer VP_EXTREF_EN  = 1,
+    parameter integer VP_DMTD_LOG2  = 14,
+    parameter integer VP_STAMP_STEP = 156 << (14 - VP_DMTD_LOG2)
 ) (
     clk_dmtd_i,
     rst_dmtd_n_i,
@@ -14,6 +15,7 @@ module vp_dmtd #(
     link_up_i,
     link_epoch_i,
     hlp_locked_i,
+    loc_last_i,
     smp_valid_o,
     smp_ref_tag_o,
     smp_ref_period_o,
@@ -35,6 +37,7 @@ module vp_dmtd #(
     rx_stamp_sel_o,
     rx_stamp_phase_o,
     rx_stamp_epoch_o,
+    rx_stamp_calm_o,
     dmtd_up_o
 );
 
@@ -70,6 +73,7 @@ module vp_dmtd #(
   input wire link_up_i;
   input wire [VP_EPOCH_W-1:0] link_epoch_i;
   input wire hlp_locked_i;
+  input wire [VP_DAC_W-1:0] loc_last_i;
   output wire smp_valid_o;
   output wire [VP_TAG_W-1:0] smp_ref_tag_o;
   output wire [VP_PER_W-1:0] smp_ref_period_o;
@@ -91,6 +95,7 @@ module vp_dmtd #(
   output wire [1:0] rx_stamp_sel_o;
   output wire [STAMP_W-1:0] rx_stamp_phase_o;
   output wire [VP_EPOCH_W-1:0] rx_stamp_epoch_o;
+  output wire rx_stamp_calm_o;
   output wire dmtd_up_o;
 
   // ref side: configuration sender
@@ -584,7 +589,8 @@ module vp_dmtd #(
 
   // stamp phase from the newest rx sample
   vp_dmtd_stamp #(
-      .VP_DMTD_LOG2(VP_DMTD_LOG2)
+      .VP_DMTD_LOG2 (VP_DMTD_LOG2),
+      .VP_STAMP_STEP(VP_STAMP_STEP)
   ) u_stamp (
       .clk_i           (clk_ref_i),
       .rst_n_i         (rst_ref_n_i),
@@ -599,10 +605,12 @@ module vp_dmtd #(
       .avg_i           (rx_avg_r),
       .avg_valid_i     (rx_avg_valid_r),
       .avg_epoch_i     (rx_avg_epoch_r),
+      .loc_last_i      (loc_last_i),
       .stamp_fine_o    (rx_stamp_fine_o),
       .stamp_sel_o     (rx_stamp_sel_o),
       .stamp_phase_o   (rx_stamp_phase_o),
-      .stamp_epoch_o   (rx_stamp_epoch_o)
+      .stamp_epoch_o   (rx_stamp_epoch_o),
+      .stamp_calm_o    (rx_stamp_calm_o)
   );
 
 endmodule

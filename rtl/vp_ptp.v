@@ -38,6 +38,9 @@ module vp_ptp #(
     input wire [29:0] tod_ns_i,
     input wire [ 7:0] tod_step_epoch_i,
 
+    // local frequency steady, from vp_dmtd
+    input wire dmtd_calm_i,
+
     // receive stream and stamps
     input wire        rx_valid_i,
     input wire [15:0] rx_data_i,
@@ -306,6 +309,7 @@ module vp_ptp #(
   wire s_accept;
   wire [8:1] s_evt;
   wire dreq_req;
+  wire dreq_ready;
 
   vp_ptp_slave u_slave (
       .clk_ref_i             (clk_ref_i),
@@ -369,6 +373,9 @@ module vp_ptp #(
       .peer_trim_o           (peer_trim_o)
   );
 
+  // a delay_req waits for a steady local frequency
+  assign dreq_ready = dreq_req && dmtd_calm_i;
+
   // builder and scheduler
   vp_ptp_tx u_tx (
       .clk_ref_i         (clk_ref_i),
@@ -407,7 +414,7 @@ module vp_ptp #(
       .dresp_epoch_i     (dresp_epoch),
       .dresp_coarse_i    (dresp_coarse),
       .dresp_port_i      (dresp_port),
-      .dreq_req_i        (dreq_req),
+      .dreq_req_i        (dreq_ready),
       .sync_req_i        (sync_req),
       .sig_req_i         (sig_req),
       .ann_req_i         (ann_req),

@@ -2,6 +2,7 @@ module vp_top #(
     parameter integer VP_MASTER_EN = 1,
     parameter integer VP_EXTREF_EN = 1,
     parameter integer VP_DMTD_LOG2 = 14,
+    parameter integer VP_STAMP_STEP = 156 << (14 - VP_DMTD_LOG2),
 
     // register reset values
     parameter [0:0]  VP_RST_ENABLE            = 1'b1,
@@ -311,6 +312,7 @@ module vp_top #(
   wire [                1:0] rx_stamp_sel;
   wire [        AVG_W+2-1:0] rx_stamp_phase;
   wire [     VP_EPOCH_W-1:0] rx_stamp_epoch;
+  wire                       rx_stamp_calm;
   wire [          AVG_W-1:0] ext_avg;
   wire                       ext_avg_valid;
   wire                       dmtd_up;
@@ -490,6 +492,7 @@ module vp_top #(
       .tod_sec_i             (tod_sec),
       .tod_ns_i              (tod_ns),
       .tod_step_epoch_i      (tod_step_epoch),
+      .dmtd_calm_i           (rx_stamp_calm),
       .rx_valid_i            (rx_valid),
       .rx_data_i             (rx_data),
       .rx_sof_i              (rx_sof),
@@ -575,7 +578,8 @@ module vp_top #(
 
   vp_dmtd #(
       .VP_EXTREF_EN(VP_EXTREF_EN),
-      .VP_DMTD_LOG2(VP_DMTD_LOG2)
+      .VP_DMTD_LOG2 (VP_DMTD_LOG2),
+      .VP_STAMP_STEP(VP_STAMP_STEP)
   ) u_dmtd (
       .clk_dmtd_i        (clk_dmtd_i),
       .rst_dmtd_n_i      (rst_dmtd_n),
@@ -589,6 +593,7 @@ module vp_top #(
       .link_up_i         (link_up),
       .link_epoch_i      (link_epoch),
       .hlp_locked_i      (srv_hlp_locked),
+      .loc_last_i        (osc_loc_last),
       .smp_valid_o       (smp_valid),
       .smp_ref_tag_o     (smp_ref_tag),
       .smp_ref_period_o  (smp_ref_period),
@@ -610,6 +615,7 @@ module vp_top #(
       .rx_stamp_sel_o    (rx_stamp_sel),
       .rx_stamp_phase_o  (rx_stamp_phase),
       .rx_stamp_epoch_o  (rx_stamp_epoch),
+      .rx_stamp_calm_o   (rx_stamp_calm),
       .dmtd_up_o         (dmtd_up)
   );
 

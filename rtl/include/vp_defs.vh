@@ -24,10 +24,13 @@ localparam integer VP_PER_W = 24;
 localparam integer VP_AVG_FRAC_W = 4;
 localparam integer VP_HYST_W = 8;
 
-// stamp phase limits as shifts of N: age 4N, slope N/256, deviation N/4
-localparam integer VP_STAMP_AGE_SHIFT = 2;
+// stamp phase limits: age 3N, slope N/256, deviation N/4, calm run 6(N+1)
+localparam integer VP_STAMP_AGE_BEATS = 3;
 localparam integer VP_STAMP_SLOPE_SHIFT = 8;
 localparam integer VP_STAMP_DEV_SHIFT = 2;
+localparam integer VP_STAMP_CALM_BEATS = 6;
+localparam integer VP_STAMP_CALM_RECORDS = 2;
+localparam integer VP_STAMP_CALM_REC_W = 2;
 
 // oscillator control
 localparam integer VP_DAC_W = 16;
