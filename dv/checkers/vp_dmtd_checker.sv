@@ -128,6 +128,99 @@ module vp_dmtd_stamp_checker #(
 
 endmodule
 
+// rule F5 and the calm run, from the ports of vp_dmtd_stamp
+module vp_dmtd_calm_checker #(
+    parameter int LOG2 = 14,
+    parameter int STEP = 156
+) (
+    input logic        clk_i,
+    input logic        rst_n_i,
+    input logic        smp_valid_i,
+    input logic        smp_ref_slip_i,
+    input logic        smp_rx_ok_i,
+    input logic        smp_rx_slip_i,
+    input logic        dmtd_up_i,
+    input logic        avg_valid_i,
+    input logic [15:0] loc_last_i,
+    input logic        stamp_fine_o,
+    input logic        stamp_calm_o
+);
+
+  localparam longint N = longint'(1) << LOG2;
+  localparam longint AGE_MAX = 3 * N;
+  localparam longint CALM_RUN = 6 * (N + 1);
+
+  // random initial state is only settled once time has advanced past zero
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
+  // own copy of the newest record's code, age and calm count
+  logic take;
+  logic slip;
+  logic lost;
+  logic avg_valid_q;
+  logic [15:0] code_q;
+  int calm_q;
+  longint age_q;
+  longint run_q;
+  longint step;
+  logic code_ok;
+  logic f5;
+
+  assign take = smp_valid_i && smp_rx_ok_i && !smp_rx_slip_i && !smp_ref_slip_i;
+  assign slip = smp_valid_i && smp_rx_ok_i && (smp_rx_slip_i || smp_ref_slip_i);
+  assign lost = !dmtd_up_i || (avg_valid_q && !avg_valid_i);
+  assign step = longint'(loc_last_i) - longint'(code_q);
+  assign code_ok = step <= STEP && step >= -STEP;
+  assign f5 = calm_q == 2 && code_ok;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      avg_valid_q <= 1'b0;
+      code_q <= '0;
+      calm_q <= 0;
+      age_q <= AGE_MAX + 1;
+      run_q <= 0;
+    end else begin
+      avg_valid_q <= avg_valid_i;
+      if (take) code_q <= loc_last_i;
+      if (lost || slip || (take && !code_ok)) calm_q <= 0;
+      else if (take && calm_q < 2) calm_q <= calm_q + 1;
+      if (take) age_q <= 0;
+      else if (age_q <= AGE_MAX) age_q <= age_q + 1;
+      run_q <= !f5 ? 0 : (run_q < CALM_RUN) ? run_q + 1 : CALM_RUN;
+    end
+  end
+
+  // fine needs F2 and F5 in the previous cycle
+  a_fine_needs_age :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      stamp_fine_o |-> $past(age_q) <= AGE_MAX);
+
+  a_fine_needs_f5 :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started) stamp_fine_o |-> $past(f5));
+
+  // a load step above the limit drops fine and calm in the next cycle
+  a_step_drops_fine :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      !code_ok |=> !stamp_fine_o && !stamp_calm_o);
+
+  // after a large step at a record, two more records before fine
+  a_step_record_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      take && !code_ok |=> !stamp_fine_o throughout (take [->2]));
+
+  // calm is high exactly after a full run of F5
+  a_calm_after_run :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      stamp_calm_o == (run_q == CALM_RUN));
+
+  a_calm_drops_with_loss :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      lost || slip |=> ##1 !stamp_calm_o);
+
+endmodule
+
 module vp_dmtd_avg_checker (
     input logic       clk_i,
     input logic       rst_n_i,
@@ -225,6 +318,23 @@ bind vp_dmtd vp_dmtd_stamp_checker #(
     .rx_stamp_sel_o  (rx_stamp_sel_o),
     .rx_stamp_phase_o(rx_stamp_phase_o),
     .rx_stamp_epoch_o(rx_stamp_epoch_o)
+);
+
+bind vp_dmtd_stamp vp_dmtd_calm_checker #(
+    .LOG2(VP_DMTD_LOG2),
+    .STEP(VP_STAMP_STEP)
+) u_calm_checker (
+    .clk_i         (clk_i),
+    .rst_n_i       (rst_n_i),
+    .smp_valid_i   (smp_valid_i),
+    .smp_ref_slip_i(smp_ref_slip_i),
+    .smp_rx_ok_i   (smp_rx_ok_i),
+    .smp_rx_slip_i (smp_rx_slip_i),
+    .dmtd_up_i     (dmtd_up_i),
+    .avg_valid_i   (avg_valid_i),
+    .loc_last_i    (loc_last_i),
+    .stamp_fine_o  (stamp_fine_o),
+    .stamp_calm_o  (stamp_calm_o)
 );
 
 bind vp_dmtd_avg vp_dmtd_avg_checker u_avg_checker (

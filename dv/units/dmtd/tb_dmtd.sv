@@ -56,6 +56,7 @@ module tb_dmtd;
   logic link_up;
   logic [7:0] link_epoch;
   logic hlp_locked;
+  logic [15:0] loc_last;
 
   // per-build outputs
   logic clk_dmtd_a[NUM_DUTS];
@@ -83,6 +84,7 @@ module tb_dmtd;
   logic [1:0] rx_stamp_sel_a[NUM_DUTS];
   logic [19:0] rx_stamp_phase_a[NUM_DUTS];
   logic [7:0] rx_stamp_epoch_a[NUM_DUTS];
+  logic rx_stamp_calm_a[NUM_DUTS];
   logic dmtd_up_a[NUM_DUTS];
 
   // selected build
@@ -109,6 +111,7 @@ module tb_dmtd;
   logic [1:0] rx_stamp_sel;
   logic [19:0] rx_stamp_phase;
   logic [7:0] rx_stamp_epoch;
+  logic rx_stamp_calm;
   logic dmtd_up;
 
   // monitor state
@@ -133,6 +136,7 @@ module tb_dmtd;
   longint rx_slips;
   longint ext_slips;
   longint samples_since_mark;
+  longint last_record_cycle;
 
   // random numbers
   function automatic real uniform(int stream);
@@ -278,6 +282,7 @@ module tb_dmtd;
       .link_up       (link_up),
       .link_epoch    (link_epoch),
       .hlp_locked    (hlp_locked),
+      .loc_last      (loc_last),
       .rst_dmtd_n    (rst_dmtd_n_a[0]),
       .rst_ref_n     (rst_ref_n_a[0]),
       .smp_valid     (smp_valid_a[0]),
@@ -301,6 +306,7 @@ module tb_dmtd;
       .rx_stamp_sel  (rx_stamp_sel_a[0]),
       .rx_stamp_phase(rx_stamp_phase_a[0]),
       .rx_stamp_epoch(rx_stamp_epoch_a[0]),
+      .rx_stamp_calm (rx_stamp_calm_a[0]),
       .dmtd_up       (dmtd_up_a[0])
   );
 
@@ -320,6 +326,7 @@ module tb_dmtd;
       .link_up       (link_up),
       .link_epoch    (link_epoch),
       .hlp_locked    (hlp_locked),
+      .loc_last      (loc_last),
       .rst_dmtd_n    (rst_dmtd_n_a[1]),
       .rst_ref_n     (rst_ref_n_a[1]),
       .smp_valid     (smp_valid_a[1]),
@@ -343,6 +350,7 @@ module tb_dmtd;
       .rx_stamp_sel  (rx_stamp_sel_a[1]),
       .rx_stamp_phase(rx_stamp_phase_a[1]),
       .rx_stamp_epoch(rx_stamp_epoch_a[1]),
+      .rx_stamp_calm (rx_stamp_calm_a[1]),
       .dmtd_up       (dmtd_up_a[1])
   );
 
@@ -362,6 +370,7 @@ module tb_dmtd;
       .link_up       (link_up),
       .link_epoch    (link_epoch),
       .hlp_locked    (hlp_locked),
+      .loc_last      (loc_last),
       .rst_dmtd_n    (rst_dmtd_n_a[2]),
       .rst_ref_n     (rst_ref_n_a[2]),
       .smp_valid     (smp_valid_a[2]),
@@ -385,6 +394,7 @@ module tb_dmtd;
       .rx_stamp_sel  (rx_stamp_sel_a[2]),
       .rx_stamp_phase(rx_stamp_phase_a[2]),
       .rx_stamp_epoch(rx_stamp_epoch_a[2]),
+      .rx_stamp_calm (rx_stamp_calm_a[2]),
       .dmtd_up       (dmtd_up_a[2])
   );
 
@@ -412,6 +422,7 @@ module tb_dmtd;
     rx_stamp_sel = rx_stamp_sel_a[sel];
     rx_stamp_phase = rx_stamp_phase_a[sel];
     rx_stamp_epoch = rx_stamp_epoch_a[sel];
+    rx_stamp_calm = rx_stamp_calm_a[sel];
     dmtd_up = dmtd_up_a[sel];
   end
 
@@ -450,6 +461,7 @@ module tb_dmtd;
     else rx_missing_count++;
     if (smp_ext_ok) ext_ok_count++;
     samples_since_mark++;
+    if (smp_rx_ok && !smp_rx_slip && !smp_ref_slip) last_record_cycle = ref_cycles;
     if (smp_ref_slip) ref_slips++;
     if (smp_ref_slip && smp_rx_ok) ref_slips_rx_ok++;
     if (smp_rx_slip) rx_slips++;
@@ -491,6 +503,11 @@ module tb_dmtd;
   longint m_phase;
   longint m_slope;
   longint m_age;
+  longint m_code;
+  int m_calm;
+  longint m_run;
+  bit m_calm_out;
+  longint stamp_step;
   bit m_avg_valid;
   bit m_fine;
   int m_sel;
@@ -525,6 +542,10 @@ module tb_dmtd;
     m_phase = 0;
     m_slope = 0;
     m_age = 0;
+    m_code = 0;
+    m_calm = 0;
+    m_run = 0;
+    m_calm_out = 1'b0;
     m_avg_valid = 1'b0;
     m_fine = 1'b0;
     m_sel = 0;
@@ -539,10 +560,11 @@ module tb_dmtd;
     real capture_fs;
     got = longint'($signed(rx_stamp_phase));
     if (rx_stamp_fine != m_fine || int'(rx_stamp_sel) != m_sel || got != m_stamp ||
-        int'(rx_stamp_epoch) != m_epoch) begin
+        int'(rx_stamp_epoch) != m_epoch || rx_stamp_calm != m_calm_out) begin
       if (stamp_mismatches < 10)
-        $error("stamp outputs fine %0d sel %0d phase %0d epoch %0d, rule gives %0d %0d %0d %0d",
-               rx_stamp_fine, rx_stamp_sel, got, rx_stamp_epoch, m_fine, m_sel, m_stamp, m_epoch);
+        $error("stamp outputs fine %0d sel %0d phase %0d epoch %0d calm %0d, rule gives %0d %0d %0d %0d %0d",
+               rx_stamp_fine, rx_stamp_sel, got, rx_stamp_epoch, rx_stamp_calm, m_fine, m_sel,
+               m_stamp, m_epoch, m_calm_out);
       stamp_mismatches++;
       errors++;
     end
@@ -569,6 +591,8 @@ module tb_dmtd;
   task automatic stamp_model_step();
     longint n;
     longint dev;
+    longint code_step;
+    bit steady;
     bit fine;
     bit lost;
     if (!rst_ref_n) begin
@@ -580,12 +604,16 @@ module tb_dmtd;
     // conditions of this cycle give the outputs of the next
     n = longint'(n_steps);
     dev = signed_mod(longint'(rx_avg) - 16 * m_phase, 16 * n);
-    fine = rx_avg_valid && m_usable && m_age <= 4 * n && m_slope <= n / 256 &&
-        m_slope >= -n / 256 && dev <= n / 4 && dev >= -n / 4;
+    code_step = longint'(loc_last) - m_code;
+    steady = m_calm == 2 && code_step <= stamp_step && code_step >= -stamp_step;
+    fine = rx_avg_valid && m_usable && m_age <= 3 * n && m_slope <= n / 256 &&
+        m_slope >= -n / 256 && dev <= n / 4 && dev >= -n / 4 && steady;
     m_fine = fine;
     m_sel = fine ? int'(m_phase * 4 / n) : 0;
     m_stamp = fine ? 16 * m_phase + dev : 0;
     m_epoch = fine ? int'(rx_avg_epoch) : 0;
+    m_run = !steady ? 0 : (m_run < 6 * (n + 1)) ? m_run + 1 : m_run;
+    m_calm_out = m_run == 6 * (n + 1);
 
     // newest record
     lost = !dmtd_up || (m_avg_valid && !rx_avg_valid);
@@ -595,11 +623,20 @@ module tb_dmtd;
       m_slope = longint'(smp_rx_period) - longint'(smp_ref_period);
       m_age = 0;
       m_usable = 1'b1;
+      if (code_step > stamp_step || code_step < -stamp_step) m_calm = 0;
+      else if (m_calm < 2) m_calm++;
+      m_code = longint'(loc_last);
     end else begin
       m_age++;
-      if (smp_valid && smp_rx_ok) m_usable = 1'b0;
+      if (smp_valid && smp_rx_ok) begin
+        m_usable = 1'b0;
+        m_calm = 0;
+      end
     end
-    if (lost) m_usable = 1'b0;
+    if (lost) begin
+      m_usable = 1'b0;
+      m_calm = 0;
+    end
   endtask
 
   // ref-domain helpers
@@ -1206,14 +1243,22 @@ module tb_dmtd;
     fell = -1;
     while (ref_cycles - start < 6 * longint'(n_steps)) begin
       ref_wait(1);
-      if (fell < 0 && !rx_stamp_fine) fell = ref_cycles - start;
+      if (fell < 0 && !rx_stamp_fine) fell = ref_cycles - last_record_cycle;
     end
     if (fell < 0 || !rx_avg_valid || rx_stamp_fine) begin
       $error("helper stopped: stamp phase still known (fell after %0d cycles, average valid %0d)",
              fell, rx_avg_valid);
       errors++;
     end
-    $display("helper stopped: stamp phase unknown after %0d ref cycles, average still valid",
+
+    // age 3N, in the cycle 3N + 1 after the record's pulse, is the last fine input, so fine is
+    // low from cycle 3N + 3, read here one count early as the counter steps on falling edges
+    if (fell != 3 * longint'(n_steps) + 2) begin
+      $error("helper stopped: stamp phase unknown %0d ref cycles after the newest record, rule gives %0d",
+             fell, 3 * longint'(n_steps) + 2);
+      errors++;
+    end
+    $display("helper stopped: stamp phase unknown %0d ref cycles after the newest record, average still valid",
              fell);
     hlp_stop = 1'b0;
     wait_samples(3);
@@ -1248,6 +1293,121 @@ module tb_dmtd;
     stamp_truth_check = 1'b1;
     wait_stamp_fine(8 << avg_log2, "after the ref shift");
     wait_samples(24);
+  endtask
+
+  // local dac loads against rule F5 and the calm run
+  task automatic wait_calm(longint max_cycles, string what, output longint waited);
+    longint start;
+    start = ref_cycles;
+    while (!rx_stamp_calm) begin
+      if (ref_cycles - start > max_cycles) begin
+        $error("%s: calm not high after %0d ref cycles", what, max_cycles);
+        errors++;
+        break;
+      end
+      ref_wait(1);
+    end
+    waited = ref_cycles - start;
+  endtask
+
+  // a load of the given size half a beat after a sample
+  task automatic load_mid_beat(longint delta);
+    wait_samples(1);
+    ref_wait(n_steps / 2);
+    loc_last = 16'(longint'(loc_last) + delta);
+  endtask
+
+  // stamp and calm must hold through the next samples
+  task automatic expect_held(int samples, string what);
+    longint target;
+    target = sample_count + samples;
+    while (sample_count < target) begin
+      ref_wait(1);
+      if (!rx_stamp_fine || !rx_stamp_calm) begin
+        $error("%s: fine %0d calm %0d", what, rx_stamp_fine, rx_stamp_calm);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // a large load: both low in the next cycle, and the record that sees the load zeroes the
+  // calm count, so fine is back at the third record and calm 6(N+1) cycles after F5
+  task automatic expect_dropped(string what);
+    longint start;
+    longint records;
+    longint back;
+    longint waited;
+    start = ref_cycles;
+    ref_wait(1);
+    if (rx_stamp_fine || rx_stamp_calm) begin
+      $error("%s: fine %0d calm %0d in the cycle after the load", what, rx_stamp_fine,
+             rx_stamp_calm);
+      errors++;
+    end
+    records = 0;
+    back = -1;
+    while (back < 0 && records < 8) begin
+      ref_wait(1);
+      if (smp_valid && smp_rx_ok && !smp_rx_slip && !smp_ref_slip) records++;
+      if (rx_stamp_fine) back = ref_cycles - start;
+      if (rx_stamp_calm) begin
+        $error("%s: calm high %0d ref cycles after the load, before fine", what,
+               ref_cycles - start);
+        errors++;
+        break;
+      end
+    end
+    if (back < 0 || records < 3) begin
+      $error("%s: fine back after %0d records (%0d cycles)", what, records, back);
+      errors++;
+    end
+    wait_calm(6 * (longint'(n_steps) + 1) + 4 * longint'(n_steps), what, waited);
+    if (waited != 6 * (longint'(n_steps) + 1) - 1) begin
+      $error("%s: calm back %0d ref cycles after fine, rule gives %0d", what, waited,
+             6 * (longint'(n_steps) + 1) - 1);
+      errors++;
+    end
+    $display("%s: fine back %0d ref cycles after the load (%0d records), calm %0d cycles later",
+             what, back, records, waited);
+  endtask
+
+  task automatic test_stamp_calm();
+    longint waited;
+    rx_phase_fs = 7.1e6;
+    slip_check_ref = 1'b1;
+    stamp_truth_check = 1'b1;
+    settle_rx("before the loads");
+    wait_stamp_fine(8 << avg_log2, "before the loads");
+    wait_calm(12 * longint'(n_steps), "before the loads", waited);
+    $display("step limit %0d codes, calm after %0d ref cycles of fine", stamp_step, waited);
+
+    load_mid_beat(stamp_step);
+    expect_held(3, "load of exactly the limit up");
+    load_mid_beat(-stamp_step);
+    expect_held(3, "load of exactly the limit down");
+
+    load_mid_beat(stamp_step + 1);
+    expect_dropped("load one above the limit up");
+    load_mid_beat(-stamp_step - 1);
+    expect_dropped("load one above the limit down");
+
+    // the limit is against the newest record, so a ramp below it per beat keeps calm
+    for (int i = 0; i < 6; i++) begin
+      load_mid_beat(stamp_step / 2);
+      expect_held(1, $sformatf("ramp step %0d", i));
+    end
+
+    // two loads within one beat add up
+    load_mid_beat(3 * stamp_step / 4);
+    ref_wait(n_steps / 8);
+    if (!rx_stamp_fine || !rx_stamp_calm) begin
+      $error("first of two loads within a beat: fine %0d calm %0d", rx_stamp_fine, rx_stamp_calm);
+      errors++;
+    end
+    loc_last = 16'(longint'(loc_last) + 3 * stamp_step / 4);
+    expect_dropped("two loads within a beat");
+    wait_samples(4);
   endtask
 
   initial begin
@@ -1293,6 +1453,8 @@ module tb_dmtd;
     link_up = 1'b1;
     link_epoch = 8'd1;
     hlp_locked = 1'b1;
+    loc_last = 16'h8000;
+    stamp_step = longint'(156) << (14 - log2);
 
     start_time = $realtime;
     start_up();
@@ -1311,6 +1473,7 @@ module tb_dmtd;
       "stamp_slope": test_stamp_slope();
       "stamp_age": test_stamp_age();
       "stamp_slip": test_stamp_slip();
+      "stamp_calm": test_stamp_calm();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
 

@@ -14,6 +14,7 @@ module tb_dmtd_dut #(
     input  logic        link_up,
     input  logic [ 7:0] link_epoch,
     input  logic        hlp_locked,
+    input  logic [15:0] loc_last,
     output logic        rst_dmtd_n,
     output logic        rst_ref_n,
     output logic        smp_valid,
@@ -37,6 +38,7 @@ module tb_dmtd_dut #(
     output logic [ 1:0] rx_stamp_sel,
     output logic [19:0] rx_stamp_phase,
     output logic [ 7:0] rx_stamp_epoch,
+    output logic        rx_stamp_calm,
     output logic        dmtd_up
 );
 
@@ -77,6 +79,7 @@ module tb_dmtd_dut #(
       .link_up_i       (link_up),
       .link_epoch_i    (link_epoch),
       .hlp_locked_i    (hlp_locked),
+      .loc_last_i      (loc_last),
       .smp_valid_o     (smp_valid),
       .smp_ref_tag_o   (smp_ref_tag),
       .smp_ref_period_o(smp_ref_period),
@@ -98,6 +101,7 @@ module tb_dmtd_dut #(
       .rx_stamp_sel_o  (rx_stamp_sel),
       .rx_stamp_phase_o(stamp_phase),
       .rx_stamp_epoch_o(rx_stamp_epoch),
+      .rx_stamp_calm_o (rx_stamp_calm),
       .dmtd_up_o       (dmtd_up)
   );
 
