@@ -62,6 +62,7 @@ module tb_ptp #(
   logic [29:0] tod_ns = 30'd999_999_000;
   logic [15:0] tod_frac = 16'h1234;
   logic [ 7:0] tod_step_epoch = 8'd7;
+  logic        dmtd_calm = 1;
 
   always @(posedge clk) begin
     if (tod_ns + 30'd16 >= 30'd1_000_000_000) begin
@@ -164,6 +165,7 @@ module tb_ptp #(
       .tod_sec_i              (tod_sec),
       .tod_ns_i               (tod_ns),
       .tod_step_epoch_i       (tod_step_epoch),
+      .dmtd_calm_i            (dmtd_calm),
       .rx_valid_i             (rx_valid),
       .rx_data_i              (rx_data),
       .rx_sof_i               (rx_sof),
@@ -1751,6 +1753,40 @@ module tb_ptp #(
     check_eq("discards", evt_count[2], 1);
   endtask
 
+  // a wanted delay_req waits while the local frequency is not steady, then goes
+  task automatic test_dreq_calm();
+    int epoch;
+    tx_frame_t dreq;
+    int dseq;
+    longint rise;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    find_master(epoch);
+    @(negedge clk);
+    dmtd_calm = 0;
+    send_sync(40);
+    send_fup(40, tod_plus(-(900 << 16)), epoch);
+    wait_tx(T_DREQ, dreq, 3000, 1, tx_found);
+    if (tx_found) fail("delay_req sent while dmtd_calm_i is low");
+
+    // the slot stays wanted, so a later sync gets no delay_req of its own
+    send_sync(41);
+    send_fup(41, tod_plus(-(800 << 16)), epoch);
+    wait_tx(T_DREQ, dreq, 2000, 1, tx_found);
+    if (tx_found) fail("delay_req sent while dmtd_calm_i is low");
+    @(negedge clk);
+    dmtd_calm = 1;
+    rise = cyc;
+    wait_tx(T_DREQ, dreq, 100, 0, tx_found);
+    if (!tx_found) return;
+    if (dreq.cycle < rise) fail("delay_req started before dmtd_calm_i rose");
+    void'(decode(ID_PEER, dreq.data));
+    dseq = int'(vpm_msg_get(ID_PEER, VPM_SEQ));
+    send_dresp(dseq, tod_now(), epoch);
+    cycles(100);
+    check_eq("exchange of the held delay_req released", evt_count[1], 1);
+  endtask
+
   // ref reset with the role left enabled
   task automatic reset_enabled();
     cycles(100);
@@ -1902,6 +1938,7 @@ module tb_ptp #(
       "release_wrap": test_release_wrap();
       "stamp_order": test_stamp_order();
       "no_dreq": test_no_dreq();
+      "dreq_calm": test_dreq_calm();
       "sync_after_reset": test_sync_after_reset();
       "timestamp_range": test_timestamp_range();
       default: fail($sformatf("unknown test %s", test_name));
