@@ -120,7 +120,7 @@ module vp_mac_checker #(
   assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i)
       pcs_tx_er_o != 2'b00 |-> pcs_tx_en_o == 2'b11);
 
-  // stamp phase: signed, at most D_MAX beyond one ref cycle and beyond the chosen quarter
+  // stamp phase within D_MAX of one ref cycle and of the chosen quarter
   a_stamp_phase_range :
   assert property (@(posedge clk_ref_i) disable iff (!rst_ref_n_i)
       dmtd_stamp_fine_i |-> stamp_phase >= -DEV_MAX && stamp_phase <= 16 * N + DEV_MAX - 1);
