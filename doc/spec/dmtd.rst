@@ -397,8 +397,9 @@ dmtd                   Tag counter, deglitchers, pairing, averages and both cros
                        cleared at once. On the ref side ``smp_valid_o`` stops, the
                        ``smp_*`` outputs, averages and valid flags read zero, and
                        ``dmtd_up_o`` is low within one ref cycle of the reset reaching
-                       the ref side. After the release the configuration is sent again,
-                       the deglitchers start, and ``dmtd_up_o`` rises with the first
+                       the ref side, and the stamp outputs read zero one cycle later.
+                       After the release the configuration is sent again, the
+                       deglitchers start, and ``dmtd_up_o`` rises with the first
                        per-beat sample. The averages are valid again 2^k edges later.
 ref                    Both crossings are flushed and every ref-side output reads zero.
                        The tag counter and deglitchers keep running. The dmtd domain

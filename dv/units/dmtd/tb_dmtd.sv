@@ -983,7 +983,8 @@ module tb_dmtd;
     raw_check_rx = 1'b0;
     rst_dmtd_raw_n = 1'b0;
     ref_wait(2);
-    if (dmtd_up || rx_avg_valid || ext_avg_valid || smp_ref_tag != 0 || rx_avg != 0) begin
+    if (dmtd_up || rx_avg_valid || ext_avg_valid || smp_ref_tag != 0 || rx_avg != 0 ||
+        rx_stamp_fine || rx_stamp_phase != 0) begin
       $error("ref side not flushed during dmtd reset");
       errors++;
     end
@@ -1024,7 +1025,8 @@ module tb_dmtd;
     raw_check_rx = 1'b0;
     rst_ref_raw_n = 1'b0;
     ref_wait(2);
-    if (dmtd_up || smp_valid || rx_avg_valid || smp_ref_tag != 0 || rx_avg != 0) begin
+    if (dmtd_up || smp_valid || rx_avg_valid || smp_ref_tag != 0 || rx_avg != 0 ||
+        rx_stamp_fine || rx_stamp_phase != 0) begin
       $error("ref side not cleared during ref reset");
       errors++;
     end
