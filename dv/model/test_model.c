@@ -1499,6 +1499,245 @@ static void test_asm(void)
         "a slot with t1 and its delay_req sent has no age timeout", NULL);
 }
 
+// receive stamp phase and receive stamp
+
+#define STAMP_LOG2 10
+#define STAMP_N (1 << STAMP_LOG2)
+#define STAMP_REF_PERIOD 1024
+
+static vp_stamp_in_t stamp_quiet(uint32_t avg)
+{
+  vp_stamp_in_t in;
+
+  memset(&in, 0, sizeof(in));
+  in.rx_avg = avg;
+  in.rx_avg_valid = 1;
+  in.rx_avg_epoch = 7;
+  in.dmtd_up = 1;
+  in.ref_period = STAMP_REF_PERIOD;
+  return in;
+}
+
+static vp_stamp_out_t stamp_step(vp_stamp_t *st, const vp_stamp_in_t *in)
+{
+  vp_stamp_out_t out;
+
+  vp_stamp_cycle(st, in, &out);
+  return out;
+}
+
+// a sample in one cycle, then the outputs two cycles later
+static vp_stamp_out_t stamp_sample(vp_stamp_t *st, uint32_t p, int32_t slope, uint32_t avg,
+                                   int rx_slip, int ref_slip)
+{
+  vp_stamp_in_t in = stamp_quiet(avg);
+
+  in.smp_valid = 1;
+  in.rx_ok = 1;
+  in.rx_phase = p;
+  in.rx_period = (uint32_t)(STAMP_REF_PERIOD + slope);
+  in.rx_slip = rx_slip;
+  in.ref_slip = ref_slip;
+  stamp_step(st, &in);
+  in = stamp_quiet(avg);
+  return stamp_step(st, &in);
+}
+
+static vp_stamp_out_t stamp_fresh(uint32_t p, int32_t slope, uint32_t avg)
+{
+  vp_stamp_t st;
+
+  vp_stamp_init(&st, STAMP_LOG2);
+  return stamp_sample(&st, p, slope, avg, 0, 0);
+}
+
+static int stamp_is(vp_stamp_out_t out, int fine, uint32_t sel, int32_t phase, uint32_t epoch)
+{
+  return out.fine == fine && out.sel == sel && out.phase == phase && out.epoch == epoch;
+}
+
+static void test_stamp(void)
+{
+  vp_stamp_t st;
+  vp_stamp_in_t in;
+  vp_stamp_out_t out;
+  vp_ts_t ts;
+  int fine_cycles;
+  int bad;
+
+  // dev and slope as signed values
+  check_i64("dev of an average just past the wrap from a newest just before it",
+            vp_stamp_dev(40, 1023, STAMP_LOG2), 56);
+  check_i64("dev of an average just before the wrap from a newest just past it",
+            vp_stamp_dev(16380, 0, STAMP_LOG2), -4);
+  check_i64("dev is taken modulo 16N at 2^14", vp_stamp_dev(3, 16383, 14), 19);
+  check_i64("slope is rx period less ref period", vp_stamp_slope(1019, 1024), -5);
+
+  // average and newest on opposite sides of the wrap
+  out = stamp_fresh(1023, 0, 40);
+  check(stamp_is(out, 1, 3, 16424, 7), "newest below the wrap, average past it: phase over 16N",
+        NULL);
+  out = stamp_fresh(0, 0, 16380);
+  check(stamp_is(out, 1, 0, -4, 7), "newest past the wrap, average below it: phase negative",
+        NULL);
+  out = stamp_fresh(256, 0, 4096);
+  check(stamp_is(out, 1, 1, 4096, 7), "capture choice 01 from the top bits of p", NULL);
+  out = stamp_fresh(767, 0, 12272);
+  check(stamp_is(out, 1, 2, 12272, 7), "capture choice 10 from the top bits of p", NULL);
+
+  // F3 at and beyond N/256
+  check(stamp_fresh(512, 4, 8192).fine, "slope of +N/256 is fine", NULL);
+  check(stamp_fresh(512, -4, 8192).fine, "slope of -N/256 is fine", NULL);
+  out = stamp_fresh(512, 5, 8192);
+  check(stamp_is(out, 0, 0, 0, 0), "slope of +N/256 + 1 is not fine, outputs zero", NULL);
+  check(!stamp_fresh(512, -5, 8192).fine, "slope of -N/256 - 1 is not fine", NULL);
+
+  // F4 at and beyond N/4
+  out = stamp_fresh(512, 0, 8192 + 256);
+  check(stamp_is(out, 1, 2, 8448, 7), "dev of +N/4 is fine", NULL);
+  out = stamp_fresh(512, 0, 8192 - 256);
+  check(stamp_is(out, 1, 2, 7936, 7), "dev of -N/4 is fine", NULL);
+  check(!stamp_fresh(512, 0, 8192 + 257).fine, "dev of +N/4 + 1 is not fine", NULL);
+  check(!stamp_fresh(512, 0, 8192 - 257).fine, "dev of -N/4 - 1 is not fine", NULL);
+  out = stamp_fresh(1, 0, 16384 - 240);
+  check(stamp_is(out, 1, 0, -240, 7), "dev across the wrap of -N/4 is fine", NULL);
+  check(!stamp_fresh(0, 0, 16384 - 257).fine, "dev across the wrap of -N/4 - 1 is not fine",
+        NULL);
+
+  // F2: the record is taken in the sample's cycle with age 0 in the next, and fine
+  // follows one cycle later while the age is at most 4N
+  vp_stamp_init(&st, STAMP_LOG2);
+  in = stamp_quiet(8192);
+  in.smp_valid = 1;
+  in.rx_ok = 1;
+  in.rx_phase = 512;
+  in.rx_period = STAMP_REF_PERIOD;
+  out = stamp_step(&st, &in);
+  check(!out.fine, "no fine output in the cycle after the sample", NULL);
+  in = stamp_quiet(8192);
+  fine_cycles = 0;
+  for (int k = 0; k < 5 * STAMP_N; k++) {
+    out = stamp_step(&st, &in);
+    if (out.fine) {
+      if (fine_cycles != k) {
+        break;
+      }
+      fine_cycles++;
+    }
+  }
+  check_i64("fine for 4N + 1 cycles after one sample", fine_cycles, 4 * STAMP_N + 1);
+
+  // F1 and the unusable marks
+  vp_stamp_init(&st, STAMP_LOG2);
+  check(!stamp_step(&st, &in).fine, "no record after reset", NULL);
+  in = stamp_quiet(8192);
+  in.rx_avg_valid = 0;
+  out = stamp_sample(&st, 512, 0, 8192, 0, 0);
+  stamp_step(&st, &in);
+  out = stamp_step(&st, &in);
+  check(!out.fine, "F1: average not valid", NULL);
+  in = stamp_quiet(8192);
+  stamp_step(&st, &in);
+  out = stamp_step(&st, &in);
+  check(!out.fine, "a fall of the valid flag marks the record unusable", NULL);
+  out = stamp_sample(&st, 512, 0, 8192, 0, 0);
+  check(out.fine, "a good sample makes the record usable again", NULL);
+  out = stamp_sample(&st, 512, 0, 8192, 1, 0);
+  check(!out.fine, "a sample with an rx slip marks the record unusable", NULL);
+  in = stamp_quiet(8192);
+  in.smp_valid = 1;
+  stamp_step(&st, &in);
+  out = stamp_step(&st, &in);
+  check(!out.fine, "a sample without an rx edge does not make it usable", NULL);
+  out = stamp_sample(&st, 520, 0, 8192, 0, 0);
+  check(stamp_is(out, 1, 2, 8192, 7), "the next good sample does", NULL);
+  stamp_step(&st, &in);
+  in = stamp_quiet(8192);
+  out = stamp_step(&st, &in);
+  check(stamp_is(out, 1, 2, 8192, 7), "a sample without an rx edge leaves the record", NULL);
+  out = stamp_sample(&st, 512, 0, 8192, 0, 1);
+  check(!out.fine, "a sample with a ref slip marks the record unusable", NULL);
+  stamp_sample(&st, 512, 0, 8192, 0, 0);
+  in = stamp_quiet(8192);
+  in.dmtd_up = 0;
+  stamp_step(&st, &in);
+  in = stamp_quiet(8192);
+  stamp_step(&st, &in);
+  out = stamp_step(&st, &in);
+  check(!out.fine, "dmtd seen down marks the record unusable", NULL);
+  vp_stamp_init(&st, STAMP_LOG2);
+  in = stamp_quiet(8192);
+  in.smp_valid = 1;
+  in.rx_ok = 1;
+  in.rx_phase = 512;
+  in.rx_period = STAMP_REF_PERIOD;
+  stamp_step(&st, &in);
+  in = stamp_quiet(8192);
+  in.rx_avg_epoch = 9;
+  out = stamp_step(&st, &in);
+  out = stamp_step(&st, &in);
+  check(stamp_is(out, 1, 2, 8192, 9), "the stamp epoch is the average's epoch", NULL);
+
+  // fine or coarse in vp_mac
+  out.fine = 1;
+  out.epoch = 7;
+  check(!vp_stamp_coarse(&out, 7), "fine with the current link epoch", NULL);
+  check(vp_stamp_coarse(&out, 8), "coarse with an older link epoch", NULL);
+  out.fine = 0;
+  check(vp_stamp_coarse(&out, 7), "coarse when the stamp phase is not known", NULL);
+
+  // capture table
+  check(vp_stamp_capture_c(0, 0) == 96 && vp_stamp_capture_c(0, 1) == 96 &&
+            vp_stamp_capture_c(0, 2) == 96 && vp_stamp_capture_c(0, 3) == 112 &&
+            vp_stamp_capture_c(1, 3) == 96,
+        "C by capture choice", NULL);
+  check(vp_stamp_latch_cycles(0, 0) == 3 && vp_stamp_latch_cycles(0, 2) == 3 &&
+            vp_stamp_latch_cycles(0, 3) == 4 && vp_stamp_latch_cycles(1, 3) == 3,
+        "L three or four cycles after R", NULL);
+
+  // stamp arithmetic
+  ts = vp_rx_stamp(vp_ts_make(5, 40, 0), 1, 0, 0, 1000, STAMP_LOG2);
+  check(ts_equal(ts, vp_ts_make(4, 999999960, 64000)), "fine stamp whose sub borrows a second",
+        NULL);
+  ts = vp_rx_stamp(vp_ts_make(0, 10, 0), 0, 1, 0, 0, STAMP_LOG2);
+  check(ts_equal(ts, vp_ts_make(VP_SEC_MASK, 999999922, 0)),
+        "coarse stamp borrows from second 0 modulo 2^48", NULL);
+  ts = vp_rx_stamp(vp_ts_make(9, 1000, 0), 0, 0, 3, 16424, STAMP_LOG2);
+  check(ts_equal(ts, vp_ts_make(9, 912, 2560)), "choice 11 with a phase over 16 ns", NULL);
+  ts = vp_rx_stamp(vp_ts_make(3, 500, 0), 0, 0, 0, -4, STAMP_LOG2);
+  check(ts_equal(ts, vp_ts_make(3, 411, 65280)), "choice 00 with a negative phase", NULL);
+  ts = vp_rx_stamp(vp_ts_make(1, 2000, 100), 1, 0, 1, 100000, 14);
+  check(ts_equal(ts, vp_ts_make(1, 1926, 6884)), "phase at 2^14 in steps of 4 units", NULL);
+  ts = vp_rx_stamp(vp_ts_make(1, 2000, 100), 1, 1, 1, 100000, 14);
+  check(ts_equal(ts, vp_ts_make(1, 1920, 100)), "coarse stamp leaves the phase out", NULL);
+
+  bad = 0;
+  for (int i = 0; i < 4000; i++) {
+    int log2 = 10 + (int)(rng() % 5);
+    int n = 1 << log2;
+    int lane = (int)(rng() & 1);
+    int coarse = (int)(rng() % 4 == 0);
+    uint32_t sel = (uint32_t)(rng() & 3);
+    int32_t phase = (int32_t)(rng() % (uint64_t)(16 * n + n / 2)) - n / 4;
+    int64_t c = (!coarse && sel == 3) ? 112 : 96;
+    vp_ts_t latched = random_ts();
+    i128 want;
+
+    // one in eight just past a second
+    if (i % 8 == 0) {
+      latched.ns = (uint32_t)(rng() % 120);
+    }
+    want = ts_total(latched) - (i128)(c - 8 * (lane + 1)) * 65536;
+    if (!coarse) {
+      want += (i128)phase * 65536 / n;
+    }
+    if (!ts_equal(vp_rx_stamp(latched, lane, coarse, sel, phase, log2), ts_from_total(want))) {
+      bad++;
+    }
+  }
+  check(bad == 0, "receive stamp matches 128-bit arithmetic on 4000 cases", NULL);
+}
+
 int main(void)
 {
   test_crc();
@@ -1513,6 +1752,7 @@ int main(void)
   test_asm();
   test_tod();
   test_master_queue();
+  test_stamp();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }

@@ -694,6 +694,57 @@ void vp_servo_cycle(vp_servo_t *srv, const vp_servo_cfg_t *cfg, const vp_servo_l
 void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
                      const vp_servo_in_t *in, vp_servo_out_t *out);
 
+// receive stamp phase of vp_dmtd and receive stamp of vp_mac
+
+#define VP_STAMP_S_MAX(n) ((n) / 256)
+#define VP_STAMP_D_MAX(n) ((n) / 4)
+#define VP_STAMP_AGE_MAX 0xFFFFFFu
+
+// ref-side values of vp_dmtd in one cycle
+typedef struct {
+  int smp_valid;
+  int rx_ok;
+  uint32_t rx_phase;
+  uint32_t rx_period;
+  uint32_t ref_period;
+  int rx_slip;
+  int ref_slip;
+  uint32_t rx_avg;
+  int rx_avg_valid;
+  uint32_t rx_avg_epoch;
+  int dmtd_up;
+} vp_stamp_in_t;
+
+typedef struct {
+  int fine;
+  uint32_t sel;
+  int32_t phase;
+  uint32_t epoch;
+} vp_stamp_out_t;
+
+// the newest record; age counts from 0 in the cycle after the sample
+typedef struct {
+  int log2;
+  int usable;
+  uint32_t p;
+  int32_t s;
+  uint32_t age;
+  int avg_valid_last;
+} vp_stamp_t;
+
+// also the ref reset
+void vp_stamp_init(vp_stamp_t *st, int log2);
+int32_t vp_stamp_dev(uint32_t avg, uint32_t p, int log2);
+int32_t vp_stamp_slope(uint32_t rx_period, uint32_t ref_period);
+// takes the values of one cycle, gives the outputs of the next and updates the record
+void vp_stamp_cycle(vp_stamp_t *st, const vp_stamp_in_t *in, vp_stamp_out_t *next);
+// the capture choice and the rest for vp_mac, from the cycle in which L is latched
+int vp_stamp_coarse(const vp_stamp_out_t *in, uint32_t link_epoch);
+uint32_t vp_stamp_capture_c(int coarse, uint32_t sel);
+// L is T(R) plus this many cycles of 16 ns
+int vp_stamp_latch_cycles(int coarse, uint32_t sel);
+vp_ts_t vp_rx_stamp(vp_ts_t latched, int lane, int coarse, uint32_t sel, int32_t phase, int log2);
+
 #ifdef __cplusplus
 }
 #endif
