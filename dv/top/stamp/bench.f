@@ -1,0 +1,24 @@
+// top: tb_stamp
+-f rtl/vp_default.f
++incdir+dv/model
+dv/checkers/vp_afifo_checker.sv
+dv/checkers/vp_gray_sync_checker.sv
+dv/checkers/vp_hold_xfer_checker.sv
+dv/checkers/vp_mac_checker.sv
+dv/checkers/vp_ptp_checker.sv
+dv/checkers/vp_tod_checker.sv
+dv/checkers/vp_dmtd_checker.sv
+dv/checkers/vp_cal_checker.sv
+dv/checkers/vp_servo_checker.sv
+dv/checkers/vp_osc_checker.sv
+dv/checkers/vp_invariant_checker.sv
+dv/model/vp_model_dpi.c
+dv/model/vp_model_codec.c
+dv/model/vp_model_asm.c
+dv/model/vp_model_time.c
+dv/model/vp_model_crc.c
+dv/model/vp_model_cal.c
+dv/model/vp_model_servo.c
+dv/model/vp_model_osc.c
+dv/model/vp_model_stamp.c
+dv/top/stamp/tb_stamp.sv
