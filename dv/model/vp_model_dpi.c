@@ -24,7 +24,6 @@ typedef struct {
   vp_asm_result_t result;
   vp_master_t master;
   vp_pps_t pps;
-  vp_stamp_t stamp;
 } vpm_instance_t;
 
 static vpm_instance_t instances[VPM_INSTANCES];
@@ -617,64 +616,6 @@ int vpm_master_resp(int id, int log_interval)
 }
 
 void vpm_master_resp_sent(int id) { vp_master_resp_sent(&instance(id)->master); }
-
-// receive stamp phase and receive stamp
-
-void vpm_stamp_init(int id, int log2) { vp_stamp_init(&instance(id)->stamp, log2); }
-
-void vpm_stamp_cycle(int id, int smp_valid, int rx_ok, int rx_phase, int rx_period,
-                     int ref_period, int rx_slip, int ref_slip, int rx_avg, int rx_avg_valid,
-                     int rx_avg_epoch, int dmtd_up, int *fine, int *sel, int *phase, int *epoch)
-{
-  vp_stamp_in_t in;
-  vp_stamp_out_t out;
-
-  in.smp_valid = smp_valid;
-  in.rx_ok = rx_ok;
-  in.rx_phase = (uint32_t)rx_phase;
-  in.rx_period = (uint32_t)rx_period;
-  in.ref_period = (uint32_t)ref_period;
-  in.rx_slip = rx_slip;
-  in.ref_slip = ref_slip;
-  in.rx_avg = (uint32_t)rx_avg;
-  in.rx_avg_valid = rx_avg_valid;
-  in.rx_avg_epoch = (uint32_t)rx_avg_epoch;
-  in.dmtd_up = dmtd_up;
-  vp_stamp_cycle(&instance(id)->stamp, &in, &out);
-  *fine = out.fine;
-  *sel = (int)out.sel;
-  *phase = out.phase;
-  *epoch = (int)out.epoch;
-}
-
-// age of the newest record, or -1 while it is unusable
-int vpm_stamp_age(int id)
-{
-  const vp_stamp_t *st = &instance(id)->stamp;
-
-  return st->usable ? (int)st->age : -1;
-}
-
-int vpm_stamp_coarse(int fine, int epoch, int link_epoch)
-{
-  vp_stamp_out_t in;
-
-  memset(&in, 0, sizeof(in));
-  in.fine = fine;
-  in.epoch = (uint32_t)epoch;
-  return vp_stamp_coarse(&in, (uint32_t)link_epoch);
-}
-
-int vpm_stamp_latch_cycles(int coarse, int sel)
-{
-  return vp_stamp_latch_cycles(coarse, (uint32_t)sel);
-}
-
-void vpm_rx_stamp(const svBitVecVal *latched, int lane, int coarse, int sel, int phase, int log2,
-                  svBitVecVal *stamp)
-{
-  ts_out(vp_rx_stamp(ts_in(latched), lane, coarse, (uint32_t)sel, phase, log2), stamp);
-}
 
 #ifdef __cplusplus
 }

@@ -169,7 +169,7 @@ import "DPI-C" function int vpm_master_count(input int id);
 import "DPI-C" function int vpm_master_resp(input int id, input int log_interval);
 import "DPI-C" function void vpm_master_resp_sent(input int id);
 
-// receive stamp phase of vp_dmtd and receive stamp of vp_mac
+// receive stamp phase of vp_dmtd and receive stamp of vp_mac, in vp_model_stamp_dpi.c
 import "DPI-C" function void vpm_stamp_init(input int id, input int log2);
 import "DPI-C" function void vpm_stamp_cycle(input int id, input int smp_valid, input int rx_ok,
                                              input int rx_phase, input int rx_period,
@@ -178,10 +178,10 @@ import "DPI-C" function void vpm_stamp_cycle(input int id, input int smp_valid, 
                                              input int rx_avg_valid, input int rx_avg_epoch,
                                              input int dmtd_up, output int fine, output int sel,
                                              output int phase, output int epoch);
-import "DPI-C" function int vpm_stamp_age(input int id);
+import "DPI-C" function int vpm_stamp_record(input int id, output int age, output int p,
+                                             output int slope);
 import "DPI-C" function int vpm_stamp_coarse(input int fine, input int epoch,
                                              input int link_epoch);
-import "DPI-C" function int vpm_stamp_latch_cycles(input int coarse, input int sel);
 import "DPI-C" function void vpm_rx_stamp(input bit [93:0] latched, input int lane,
                                           input int coarse, input int sel, input int phase,
                                           input int log2, output bit [93:0] stamp);

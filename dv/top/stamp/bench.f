@@ -21,4 +21,5 @@ dv/model/vp_model_cal.c
 dv/model/vp_model_servo.c
 dv/model/vp_model_osc.c
 dv/model/vp_model_stamp.c
+dv/model/vp_model_stamp_dpi.c
 dv/top/stamp/tb_stamp.sv
