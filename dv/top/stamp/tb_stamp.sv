@@ -70,6 +70,9 @@ module tb_stamp;
   int            min_fine_pct;
   int            min_wraps;
   int            rollover;
+  int            avg_log2;
+  int            aim;
+  int            min_changed;
   longint        max_cycles;
 
   // random numbers
@@ -366,8 +369,14 @@ module tb_stamp;
     return boundary_units - time_units(longint'($time) + cycles * REF_PERIOD_FS);
   endfunction
 
+  longint pulse_n = 0;
+  longint beat_n = 0;
+  longint aimed_n = 0;
+  longint aimed = 0;
+
   initial begin : driver
-    int gap;
+    int     gap;
+    longint target;
     wait (frames_on);
     while (frames_on) begin
       gap = 6 + int'(rnd() % 64'(gap_max - 5));
@@ -376,6 +385,17 @@ module tb_stamp;
       if (rollover && !boundary_frame && before_boundary(gap + 44) <= 40 * UNITS_PER_NS) begin
         while (before_boundary(4) > 40 * UNITS_PER_NS) @(posedge clk_rx);
         boundary_frame = 1'b1;
+      end else if (aim && pulse_n > aimed_n && beat_n > 0 && ref_index(
+              longint'($time)
+          ) + gap + 50 >= pulse_n + beat_n - 8) begin
+        // The counter change of this frame comes six rx edges after its first word,
+        // in ref cycle pulse + beat - 2, so a falling capture latches in the cycle in
+        // which the stamp inputs of the next sample appear.
+        aimed_n = pulse_n;
+        target  = pulse_n + beat_n - 8;
+        repeat (6) @(posedge clk_rx);
+        while (ref_index(longint'($time)) + 1 < target) @(posedge clk_rx);
+        if (ref_index(longint'($time)) + 1 == target) aimed++;
       end else begin
         repeat (gap) @(posedge clk_rx);
       end
@@ -386,19 +406,18 @@ module tb_stamp;
 
   // model of the stamp phase, compared in every cycle, with its history
   localparam int HIST = 256;
-  bit     h_fine            [HIST];
-  int     h_sel             [HIST];
-  int     h_phase           [HIST];
-  int     h_epoch           [HIST];
-  int     h_link            [HIST];
-  int     h_f3              [HIST];
+  bit     h_fine          [HIST];
+  int     h_sel           [HIST];
+  int     h_phase         [HIST];
+  int     h_epoch         [HIST];
+  int     h_link          [HIST];
+  int     h_step          [HIST];
+  int     h_f3            [HIST];
   int     pred_fine = 0;
   int     pred_sel = 0;
   int     pred_phase = 0;
   int     pred_epoch = 0;
-  int     pred_age = -1;
   longint fine_cycles = 0;
-  longint age_tolerated = 0;
 
   always @(negedge clk_ref) begin
     longint        n;
@@ -420,27 +439,27 @@ module tb_stamp;
     d_epoch = int'(u_top.u_dmtd.rx_stamp_epoch_o);
     if (d_fine) fine_cycles++;
     if (d_fine != pred_fine || d_sel != pred_sel || d_phase != pred_phase || d_epoch != pred_epoch)
-    begin
-      // the age limit is the one place where a cycle either way is left open
-      if (pred_age >= 4 * N - 1 && pred_age <= 4 * N + 1) age_tolerated++;
-      else
-        fail($sformatf(
-             "stamp phase fine %0d sel %0d phase %0d epoch %0d, the model gives %0d %0d %0d %0d",
-             d_fine,
-             d_sel,
-             d_phase,
-             d_epoch,
-             pred_fine,
-             pred_sel,
-             pred_phase,
-             pred_epoch
-             ));
-    end
+      fail($sformatf(
+           "stamp phase fine %0d sel %0d phase %0d epoch %0d, the model gives %0d %0d %0d %0d",
+           d_fine,
+           d_sel,
+           d_phase,
+           d_epoch,
+           pred_fine,
+           pred_sel,
+           pred_phase,
+           pred_epoch
+           ));
     h_fine[n%HIST]  = pred_fine != 0;
     h_sel[n%HIST]   = pred_sel;
     h_phase[n%HIST] = pred_phase;
     h_epoch[n%HIST] = pred_epoch;
     h_link[n%HIST]  = int'(u_top.u_mac.link_epoch_o);
+    h_step[n%HIST]  = int'(u_top.u_mac.tod_step_epoch_i);
+    if (u_top.u_dmtd.smp_valid_o) begin
+      if (pulse_n > 0) beat_n = n - pulse_n;
+      pulse_n = n;
+    end
 
     // the model takes the values of this cycle
     if (!u_top.u_dmtd.rst_ref_n_i) begin
@@ -449,11 +468,9 @@ module tb_stamp;
       pred_sel = 0;
       pred_phase = 0;
       pred_epoch = 0;
-      pred_age = -1;
       h_f3[n%HIST] = 0;
     end else begin
       usable = vpm_stamp_record(ID, age, p, slope);
-      pred_age = usable ? age : -1;
       h_f3[n%HIST] = usable && (slope > N / 256 || slope < -(N / 256));
       vpm_stamp_cycle(ID, int'(u_top.u_dmtd.smp_valid_o), int'(u_top.u_dmtd.smp_rx_ok_o),
                       int'(u_top.u_dmtd.smp_rx_phase_o), int'(u_top.u_dmtd.smp_rx_period_o),
@@ -477,7 +494,9 @@ module tb_stamp;
   longint fine_side            [ 2];
   longint fine_sel             [ 4];
   longint f3_stamps = 0;
-  longint ambiguous = 0;
+  longint changed = 0;
+  longint coarse_over = 0;
+  wide_t  worst_allowance = 0;
   longint borrows = 0;
   longint first_fine = -1;
   longint after_first = 0;
@@ -514,17 +533,19 @@ module tb_stamp;
     logic       [93:0] expect_ts;
     bit                coarse;
     longint            t_change;
-    longint            rise      [$];
-    longint            fall      [$];
-    longint            ys        [$];
-    longint            xs        [$];
+    longint            rise       [$];
+    longint            fall       [$];
     longint            y;
+    longint            x;
+    longint            first_y;
+    bit                named_fall;
+    bit                first_fall;
     longint            latch_n;
     int                c;
     bit                matched;
-    bit                strict;
     wide_t             truth;
     wide_t             err;
+    wide_t             allowance;
     longint            phi_fs;
     string             tried;
     n = ref_index(longint'($time));
@@ -545,38 +566,44 @@ module tb_stamp;
         phi_fs   = t_change - ref_edge_fs(ref_index(t_change));
         phase_bins[phi_fs/1_000_000]++;
 
-        // the model: each candidate cycle gives a capture, and the stamp inputs of the
-        // capture's own cycle are the strict expectation
+        // the model: the stamp is formed in the first cycle after the capture named by the
+        // stamp inputs of the cycle before has latched, and either edge may take a change
+        // that falls on it
         capture_cycles(t_change, rise, fall);
-        ys = {fall, rise};
         matched = 1'b0;
-        strict = 1'b0;
         latch_n = n - 5;
-        tried = "";
-        foreach (ys[i]) begin
-          y  = ys[i];
-          c  = vpm_stamp_coarse(int'(h_fine[y%HIST]), h_epoch[y%HIST], h_link[y%HIST]);
-          xs = (c == 0 && (h_sel[y%HIST] == 0 || h_sel[y%HIST] == 3)) ? fall : rise;
-          foreach (xs[j]) begin
-            vpm_rx_stamp(units_ts(tod_units(xs[j])), f.lane, c, h_sel[y%HIST], h_phase[y%HIST],
-                         LOG2, expect_ts);
+        tried   = "";
+        foreach (fall[a]) begin
+          foreach (rise[b]) begin
+            first_y = fall[a] < rise[b] ? fall[a] : rise[b];
+            y = first_y;
+            do begin
+              c = vpm_stamp_coarse(int'(h_fine[y%HIST]), h_epoch[y%HIST], h_link[y%HIST]);
+              named_fall = c == 0 && (h_sel[y%HIST] == 0 || h_sel[y%HIST] == 3);
+              x = named_fall ? fall[a] : rise[b];
+              if (y == first_y) first_fall = named_fall;
+              y++;
+            end while (x >= y);
+            y--;
+            vpm_rx_stamp(units_ts(tod_units(x)), f.lane, c, h_sel[y%HIST], h_phase[y%HIST], LOG2,
+                         expect_ts);
             tried = {
               tried,
               $sformatf(
                   " [inputs %0d L %0d: %0h coarse %0d sel %0d phase %0d]",
                   y,
-                  xs[j],
+                  x,
                   expect_ts,
                   c,
                   h_sel[y%HIST],
                   h_phase[y%HIST]
               )
             };
-            if (expect_ts == ts && c == int'(coarse) && n == xs[j] + 5) begin
-              if (!matched && !c) fine_sel[h_sel[y%HIST]]++;
+            if (!matched && expect_ts == ts && c == int'(coarse) && n == y + 5) begin
               matched = 1'b1;
-              latch_n = xs[j];
-              if (xs[j] == y) strict = 1'b1;
+              latch_n = x;
+              if (!c) fine_sel[h_sel[y%HIST]]++;
+              if (named_fall != first_fall) changed++;
             end
           end
         end
@@ -591,26 +618,45 @@ module tb_stamp;
                n,
                tried
                ));
-        else if (!strict) ambiguous++;
+        if (u_top.u_mac.rx_ts_link_epoch_o != 8'(h_link[latch_n%HIST]) ||
+            u_top.u_mac.rx_ts_step_epoch_o != 8'(h_step[latch_n%HIST]))
+          fail($sformatf(
+               "frame %0d: stamp link epoch %0d step epoch %0d, at L they were %0d and %0d",
+               f.number,
+               u_top.u_mac.rx_ts_link_epoch_o,
+               u_top.u_mac.rx_ts_step_epoch_o,
+               h_link[latch_n%HIST],
+               h_step[latch_n%HIST]
+               ));
 
-        // against the true time of the octet after the sfd
+        // Against the true time of the octet after the sfd. The capture sees the counter
+        // change three rx edges after E, so jitter and the rx frequency move it from
+        // E + 48 ns, and that difference is allowed on top of each bound.
         truth = time_units(f.edge_fs + 64'd8_000_000 * (f.lane + 1));
         err = units_diff(ts_units(ts), truth);
+        allowance = wide_t'(t_change - f.edge_fs - 48_000_000);
+        allowance = wide_abs(allowance) * UNITS_PER_NS / 1_000_000 + 1;
+        if (wide_abs(allowance) > wide_abs(worst_allowance)) worst_allowance = allowance;
         expect_ts = units_ts(tod_units(latch_n));
         if (ts[93:46] != expect_ts[93:46]) borrows++;
         if (coarse) begin
           coarse_stamps++;
           if (wide_abs(err) > wide_abs(worst_coarse)) worst_coarse = err;
-          if (wide_abs(err) > 16 * UNITS_PER_NS)
+          if (wide_abs(err) > 16 * UNITS_PER_NS) coarse_over++;
+          if (wide_abs(err) > 16 * UNITS_PER_NS + allowance)
             fail($sformatf(
-                 "coarse stamp %0h of frame %0d is %0d units from the true time", ts, f.number, err
+                 "coarse stamp %0h of frame %0d is %0d units from the true time, allowance %0d",
+                 ts,
+                 f.number,
+                 err,
+                 allowance
                  ));
         end else begin
           fine_stamps++;
           fine_side[phi_fs>=8_000_000]++;
           if (first_fine < 0) first_fine = stamps;
           if (wide_abs(err) > wide_abs(worst_fine)) worst_fine = err;
-          if (wide_abs(err) > fine_bound)
+          if (wide_abs(err) > fine_bound + allowance)
             fail($sformatf(
                  "fine stamp %0h of frame %0d is %0d units from the true time, phase %0d ps",
                  ts,
@@ -652,6 +698,9 @@ module tb_stamp;
     if (!$value$plusargs("min_fine_pct=%d", min_fine_pct)) min_fine_pct = 0;
     if (!$value$plusargs("min_wraps=%d", min_wraps)) min_wraps = 0;
     if (!$value$plusargs("rollover=%d", rollover)) rollover = 1;
+    if (!$value$plusargs("avg_log2=%d", avg_log2)) avg_log2 = -1;
+    if (!$value$plusargs("aim=%d", aim)) aim = 0;
+    if (!$value$plusargs("min_changed=%d", min_changed)) min_changed = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'd7919);
     foreach (fine_side[i]) fine_side[i] = 0;
@@ -682,6 +731,7 @@ module tb_stamp;
     set_sec = 64'd1_700_000_000;
     set_ns  = rollover ? 64'd1_000_000_000 - (run_us / 2) * 1000 : 64'd0;
     if (trim != 0) apb_write(VP_REG_TRIM, 32'(trim));
+    if (avg_log2 >= 0) apb_write(VP_REG_DMTD_CFG, (32'(avg_log2) << VP_DMTD_AVG_LSB) | 32'h20);
     apb_write(VP_REG_SET_SEC_LO, set_sec[31:0]);
     apb_write(VP_REG_SET_SEC_HI, {16'd0, set_sec[47:32]});
     apb_write(VP_REG_SET_NS, set_ns[31:0]);
@@ -736,6 +786,8 @@ module tb_stamp;
       fail($sformatf(
            "fine stamps with capture 00 %0d and 11 %0d, both needed", fine_sel[0], fine_sel[3]));
     if (rollover && borrows == 0) fail("no stamp borrowed from the second before its L");
+    if (changed < min_changed)
+      fail($sformatf("capture choice changed at %0d stamps, %0d needed", changed, min_changed));
 
     $display("stamps %0d, fine %0d, coarse %0d, fine after the first fine %0d of %0d", stamps,
              fine_stamps, coarse_stamps, fine_after_first, after_first);
@@ -744,8 +796,10 @@ module tb_stamp;
     $display("fine by true phase below 8 ns %0d, above %0d", fine_side[0], fine_side[1]);
     $display("phase wraps %0.2f, slope over N/256 at %0d stamps, borrows %0d", wraps, f3_stamps,
              borrows);
-    $display("capture inputs changed between the captures at %0d stamps, age limit cycles %0d",
-             ambiguous, age_tolerated);
+    $display("capture choice changed between the two latches at %0d stamps, %0d frames aimed",
+             changed, aimed);
+    $display("coarse stamps beyond 16 ns by the rx edges after E %0d, worst allowance %0.4f ns",
+             coarse_over, units_ns(worst_allowance));
     if (errors > 0) $fatal(1, "FAIL %s: %0d errors", test, errors);
     $display("worst coarse error %0.3f ns", units_ns(worst_coarse));
     $display("PASS %s: worst fine error %0.4f ns (bound %0.4f ns), %0d fine and %0d coarse stamps",
