@@ -1543,12 +1543,38 @@ static vp_stamp_out_t stamp_sample(vp_stamp_t *st, uint32_t p, int32_t slope, ui
   return stamp_step(st, &in);
 }
 
+// the first record after reset brings the calm count to 1, the second to 2
 static vp_stamp_out_t stamp_fresh(uint32_t p, int32_t slope, uint32_t avg)
 {
   vp_stamp_t st;
 
   vp_stamp_init(&st, STAMP_LOG2);
+  stamp_sample(&st, p, 0, avg, 0, 0);
   return stamp_sample(&st, p, slope, avg, 0, 0);
+}
+
+// a sample with the given local code in its cycle and the one after
+static vp_stamp_out_t stamp_coded(vp_stamp_t *st, uint32_t code)
+{
+  vp_stamp_in_t in = stamp_quiet(8192);
+
+  in.smp_valid = 1;
+  in.rx_ok = 1;
+  in.rx_phase = 512;
+  in.rx_period = STAMP_REF_PERIOD;
+  in.loc_last = code;
+  stamp_step(st, &in);
+  in = stamp_quiet(8192);
+  in.loc_last = code;
+  return stamp_step(st, &in);
+}
+
+static vp_stamp_out_t stamp_hold(vp_stamp_t *st, uint32_t code)
+{
+  vp_stamp_in_t in = stamp_quiet(8192);
+
+  in.loc_last = code;
+  return stamp_step(st, &in);
 }
 
 static int stamp_is(vp_stamp_out_t out, int fine, uint32_t sel, int32_t phase, uint32_t epoch)
@@ -1605,8 +1631,9 @@ static void test_stamp(void)
         NULL);
 
   // F2: the record is taken in the sample's cycle with age 0 in the next, and fine
-  // follows one cycle later while the age is at most 4N
+  // follows one cycle later while the age is at most 3N
   vp_stamp_init(&st, STAMP_LOG2);
+  stamp_sample(&st, 512, 0, 8192, 0, 0);
   in = stamp_quiet(8192);
   in.smp_valid = 1;
   in.rx_ok = 1;
@@ -1625,7 +1652,29 @@ static void test_stamp(void)
       fine_cycles++;
     }
   }
-  check_i64("fine for 4N + 1 cycles after one sample", fine_cycles, 4 * STAMP_N + 1);
+  check_i64("fine for 3N + 1 cycles after one sample", fine_cycles, 3 * STAMP_N + 1);
+
+  // age 3N gives the last fine output and 3N + 1 the first coarse one, and the age
+  // then stays at 3N + 1
+  vp_stamp_init(&st, STAMP_LOG2);
+  stamp_sample(&st, 512, 0, 8192, 0, 0);
+  stamp_sample(&st, 512, 0, 8192, 0, 0);
+  in = stamp_quiet(8192);
+  while (st.age < 3 * STAMP_N) {
+    stamp_step(&st, &in);
+  }
+  check_i64("age after 3N - 1 quiet cycles", st.age, 3 * STAMP_N);
+  out = stamp_step(&st, &in);
+  check(out.fine, "age 3N is fine", NULL);
+  check_i64("age after 3N quiet cycles", st.age, 3 * STAMP_N + 1);
+  out = stamp_step(&st, &in);
+  check(!out.fine, "age 3N + 1 is not fine", NULL);
+  bad = 0;
+  for (int k = 0; k < 4 * STAMP_N; k++) {
+    bad += stamp_step(&st, &in).fine;
+  }
+  check_i64("age saturates at 3N + 1", st.age, 3 * STAMP_N + 1);
+  check_i64("no fine output once the age has saturated", bad, 0);
 
   // F1 and the unusable marks
   vp_stamp_init(&st, STAMP_LOG2);
@@ -1640,8 +1689,11 @@ static void test_stamp(void)
   stamp_step(&st, &in);
   out = stamp_step(&st, &in);
   check(!out.fine, "a fall of the valid flag marks the record unusable", NULL);
+  check_i64("a fall of the valid flag zeroes the calm count", st.calm_count, 0);
   out = stamp_sample(&st, 512, 0, 8192, 0, 0);
-  check(out.fine, "a good sample makes the record usable again", NULL);
+  check(!out.fine, "one good sample after a fall brings the calm count to 1 only", NULL);
+  out = stamp_sample(&st, 512, 0, 8192, 0, 0);
+  check(out.fine, "the second good sample makes the record usable again", NULL);
   out = stamp_sample(&st, 512, 0, 8192, 1, 0);
   check(!out.fine, "a sample with an rx slip marks the record unusable", NULL);
   in = stamp_quiet(8192);
@@ -1665,7 +1717,9 @@ static void test_stamp(void)
   stamp_step(&st, &in);
   out = stamp_step(&st, &in);
   check(!out.fine, "dmtd seen down marks the record unusable", NULL);
+  check_i64("dmtd seen down zeroes the calm count", st.calm_count, 0);
   vp_stamp_init(&st, STAMP_LOG2);
+  stamp_sample(&st, 512, 0, 8192, 0, 0);
   in = stamp_quiet(8192);
   in.smp_valid = 1;
   in.rx_ok = 1;
@@ -1677,6 +1731,104 @@ static void test_stamp(void)
   out = stamp_step(&st, &in);
   out = stamp_step(&st, &in);
   check(stamp_is(out, 1, 2, 8192, 9), "the stamp epoch is the average's epoch", NULL);
+
+  // F5 at N = 2^10: VP_STAMP_STEP is 156 << 4 = 2496 codes
+  check_i64("default VP_STAMP_STEP at 2^10", VP_STAMP_STEP_DEFAULT(10), 2496);
+  check_i64("default VP_STAMP_STEP at 2^14", VP_STAMP_STEP_DEFAULT(14), 156);
+  vp_stamp_init(&st, STAMP_LOG2);
+  out = stamp_coded(&st, 30000);
+  check(!out.fine && st.calm_count == 0, "a first record 30000 codes from zero: calm count 0",
+        NULL);
+  out = stamp_coded(&st, 30000);
+  check(!out.fine && st.calm_count == 1, "second record at the same code: calm count 1", NULL);
+  out = stamp_coded(&st, 30000);
+  check(out.fine && st.calm_count == 2, "third record: calm count 2 and fine", NULL);
+
+  // a load of exactly VP_STAMP_STEP keeps the phase known and the count at 2
+  out = stamp_hold(&st, 30000 + 2496);
+  check(out.fine, "a load of +VP_STAMP_STEP keeps F5", NULL);
+  out = stamp_coded(&st, 30000 + 2496);
+  check(out.fine && st.calm_count == 2 && st.c == 32496,
+        "a record after a load of VP_STAMP_STEP keeps the calm count", NULL);
+  out = stamp_hold(&st, 32496 - 2496);
+  check(out.fine, "a load of -VP_STAMP_STEP keeps F5", NULL);
+  stamp_coded(&st, 32496);
+
+  // a load of VP_STAMP_STEP + 1: coarse from the next cycle on, calm count 0 at the first
+  // record after it, 1 at the second and 2 at the third
+  out = stamp_hold(&st, 32496);
+  check(out.fine, "fine before the load", NULL);
+  out = stamp_hold(&st, 32496 - 2497);
+  check(!out.fine, "a load of -(VP_STAMP_STEP + 1) is not fine in the next cycle", NULL);
+  out = stamp_hold(&st, 32496 - 2497);
+  check(!out.fine && st.calm_count == 2, "nor later, with the calm count still 2", NULL);
+  out = stamp_coded(&st, 32496 - 2497);
+  check(!out.fine && st.calm_count == 0 && st.c == 29999,
+        "first record after the load: calm count 0", NULL);
+  out = stamp_coded(&st, 29999);
+  check(!out.fine && st.calm_count == 1, "second record after the load: calm count 1", NULL);
+  out = stamp_coded(&st, 29999);
+  check(out.fine && st.calm_count == 2, "third record after the load: fine again", NULL);
+  out = stamp_hold(&st, 29999 + 2497);
+  check(!out.fine, "a load of +(VP_STAMP_STEP + 1) is not fine in the next cycle", NULL);
+  out = stamp_hold(&st, 29999);
+  check(out.fine, "the code back within VP_STAMP_STEP before a record: fine again", NULL);
+
+  // a slip marks the record unusable but leaves the calm count
+  out = stamp_sample(&st, 512, 0, 8192, 1, 0);
+  check(!out.fine && st.calm_count == 2, "a slip leaves the calm count at 2", NULL);
+  out = stamp_hold(&st, 29999);
+  check(!out.fine, "no fine output while the record is unusable", NULL);
+  check(vp_stamp_f5(&st, 29999), "F5 holds while the record is unusable", NULL);
+
+  // calm counter: high 6(N+1) cycles after the first cycle in which F5 held
+  vp_stamp_init(&st, STAMP_LOG2);
+  stamp_coded(&st, 30000);
+  stamp_coded(&st, 30000);
+  in = stamp_quiet(8192);
+  in.smp_valid = 1;
+  in.rx_ok = 1;
+  in.rx_phase = 512;
+  in.rx_period = STAMP_REF_PERIOD;
+  in.loc_last = 30000;
+  out = stamp_step(&st, &in);
+  check(!out.calm && st.calm_run == 0, "no calm output before the calm count is 2", NULL);
+  fine_cycles = 0;
+  while (!(out = stamp_hold(&st, 30000)).calm && fine_cycles < 7 * (STAMP_N + 1)) {
+    fine_cycles++;
+  }
+  check_i64("calm output after 6(N + 1) cycles with F5", fine_cycles + 1, 6 * (STAMP_N + 1));
+  bad = 0;
+  for (int k = 0; k < 3 * STAMP_N; k++) {
+    bad += !stamp_hold(&st, 30000).calm;
+  }
+  check(bad == 0 && st.calm_run == 6 * (STAMP_N + 1), "the calm counter saturates at 6(N + 1)",
+        NULL);
+  out = stamp_hold(&st, 30000 + 2496);
+  check(out.calm, "a load of VP_STAMP_STEP keeps the calm output", NULL);
+  out = stamp_hold(&st, 30000 + 2497);
+  check(!out.calm && st.calm_run == 0,
+        "a load of VP_STAMP_STEP + 1 drops the calm output in the next cycle", NULL);
+  fine_cycles = 0;
+  while (!(out = stamp_hold(&st, 30000)).calm && fine_cycles < 7 * (STAMP_N + 1)) {
+    fine_cycles++;
+  }
+  check_i64("calm output 6(N + 1) cycles after the code returns", fine_cycles + 1,
+            6 * (STAMP_N + 1));
+  stamp_hold(&st, 30000 + 2497);
+  for (int k = 0; k < 6 * STAMP_N; k++) {
+    stamp_hold(&st, 30000);
+  }
+  out = stamp_hold(&st, 30000 + 2497);
+  check(!out.calm && st.calm_run == 0, "one cycle beyond VP_STAMP_STEP restarts the count",
+        NULL);
+  in = stamp_quiet(8192);
+  in.loc_last = 30000;
+  in.dmtd_up = 0;
+  stamp_step(&st, &in);
+  out = stamp_hold(&st, 30000);
+  check(!out.calm && st.calm_count == 0, "dmtd seen down: calm count 0 and no calm output",
+        NULL);
 
   // fine or coarse in vp_mac
   out.fine = 1;

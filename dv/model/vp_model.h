@@ -698,7 +698,9 @@ void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
 
 #define VP_STAMP_S_MAX(n) ((n) / 256)
 #define VP_STAMP_D_MAX(n) ((n) / 4)
-#define VP_STAMP_AGE_MAX 0xFFFFFFu
+#define VP_STAMP_AGE_MAX(n) (3 * (n) + 1)
+#define VP_STAMP_CALM_MAX(n) (6 * ((n) + 1))
+#define VP_STAMP_STEP_DEFAULT(log2) (156 << (14 - (log2)))
 
 // ref-side values of vp_dmtd in one cycle
 typedef struct {
@@ -713,6 +715,7 @@ typedef struct {
   int rx_avg_valid;
   uint32_t rx_avg_epoch;
   int dmtd_up;
+  uint32_t loc_last;
 } vp_stamp_in_t;
 
 typedef struct {
@@ -720,20 +723,27 @@ typedef struct {
   uint32_t sel;
   int32_t phase;
   uint32_t epoch;
+  int calm;
 } vp_stamp_out_t;
 
 // the newest record; age counts from 0 in the cycle after the sample
 typedef struct {
   int log2;
+  uint32_t step;
   int usable;
   uint32_t p;
   int32_t s;
+  uint32_t c;
   uint32_t age;
+  int calm_count;
+  uint32_t calm_run;
   int avg_valid_last;
 } vp_stamp_t;
 
-// also the ref reset
+// also the ref reset; step is VP_STAMP_STEP, and the code of the record starts at zero
 void vp_stamp_init(vp_stamp_t *st, int log2);
+void vp_stamp_init_step(vp_stamp_t *st, int log2, uint32_t step);
+int vp_stamp_f5(const vp_stamp_t *st, uint32_t loc_last);
 int32_t vp_stamp_dev(uint32_t avg, uint32_t p, int log2);
 int32_t vp_stamp_slope(uint32_t rx_period, uint32_t ref_period);
 // takes the values of one cycle, gives the outputs of the next and updates the record

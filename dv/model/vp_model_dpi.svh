@@ -176,10 +176,13 @@ import "DPI-C" function void vpm_stamp_cycle(input int id, input int smp_valid, 
                                              input int ref_period, input int rx_slip,
                                              input int ref_slip, input int rx_avg,
                                              input int rx_avg_valid, input int rx_avg_epoch,
-                                             input int dmtd_up, output int fine, output int sel,
-                                             output int phase, output int epoch);
+                                             input int dmtd_up, input int loc_last,
+                                             output int fine, output int sel, output int phase,
+                                             output int epoch, output int calm);
 import "DPI-C" function int vpm_stamp_record(input int id, output int age, output int p,
-                                             output int slope);
+                                             output int slope, output int code,
+                                             output int calm_count);
+import "DPI-C" function int vpm_stamp_f5(input int id, input int loc_last);
 import "DPI-C" function int vpm_stamp_coarse(input int fine, input int epoch,
                                              input int link_epoch);
 import "DPI-C" function void vpm_rx_stamp(input bit [93:0] latched, input int lane,

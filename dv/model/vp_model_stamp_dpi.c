@@ -41,7 +41,8 @@ void vpm_stamp_init(int id, int log2) { vp_stamp_init(stamp_instance(id), log2);
 
 void vpm_stamp_cycle(int id, int smp_valid, int rx_ok, int rx_phase, int rx_period,
                      int ref_period, int rx_slip, int ref_slip, int rx_avg, int rx_avg_valid,
-                     int rx_avg_epoch, int dmtd_up, int *fine, int *sel, int *phase, int *epoch)
+                     int rx_avg_epoch, int dmtd_up, int loc_last, int *fine, int *sel,
+                     int *phase, int *epoch, int *calm)
 {
   vp_stamp_in_t in;
   vp_stamp_out_t out;
@@ -57,23 +58,29 @@ void vpm_stamp_cycle(int id, int smp_valid, int rx_ok, int rx_phase, int rx_peri
   in.rx_avg_valid = rx_avg_valid;
   in.rx_avg_epoch = (uint32_t)rx_avg_epoch;
   in.dmtd_up = dmtd_up;
+  in.loc_last = (uint32_t)loc_last;
   vp_stamp_cycle(stamp_instance(id), &in, &out);
   *fine = out.fine;
   *sel = (int)out.sel;
   *phase = out.phase;
   *epoch = (int)out.epoch;
+  *calm = out.calm;
 }
 
 // the newest record as it stands in the current cycle
-int vpm_stamp_record(int id, int *age, int *p, int *slope)
+int vpm_stamp_record(int id, int *age, int *p, int *slope, int *code, int *calm_count)
 {
   const vp_stamp_t *st = stamp_instance(id);
 
   *age = (int)st->age;
   *p = (int)st->p;
   *slope = st->s;
+  *code = (int)st->c;
+  *calm_count = st->calm_count;
   return st->usable;
 }
+
+int vpm_stamp_f5(int id, int loc_last) { return vp_stamp_f5(stamp_instance(id), (uint32_t)loc_last); }
 
 int vpm_stamp_coarse(int fine, int epoch, int link_epoch)
 {
