@@ -13,6 +13,8 @@ module tb_stamp;
 `endif
   localparam int N = 1 << LOG2;
   localparam int ID = 0;
+  // a second model that sees a constant local code, to tell which stamps F5 made coarse
+  localparam int BLIND_ID = 1;
 
   typedef logic signed [127:0] wide_t;
 
@@ -20,6 +22,8 @@ module tb_stamp;
   localparam wide_t UNITS_PER_SEC = 128'd1_000_000_000 * 128'd65536;
   localparam wide_t UNITS_RANGE = UNITS_PER_SEC <<< 48;
   localparam longint STEP_UNITS = 64'd1 << (16 - LOG2);
+  localparam int STAMP_STEP = 156 << (14 - LOG2);
+  localparam int CALM_MAX = 6 * (N + 1);
 
   // ref edges at 8 ns + 16 ns x n, helper period 16 ns x (N + 1) / N
   localparam longint REF_FIRST_FS = 8_000_000;
@@ -73,6 +77,10 @@ module tb_stamp;
   int            avg_log2;
   int            aim;
   int            min_changed;
+  int            load;
+  int            load_small;
+  int            load_beats;
+  int            min_loads;
   longint        max_cycles;
 
   // random numbers
@@ -316,6 +324,22 @@ module tb_stamp;
     apb_penable <= 1'b0;
   endtask
 
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    @(posedge clk_ref);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+    apb_paddr   <= addr;
+    apb_pstrb   <= 4'h0;
+    @(posedge clk_ref);
+    apb_penable <= 1'b1;
+    do @(posedge clk_ref); while (apb_pready !== 1'b1);
+    data = apb_prdata;
+    if (apb_pslverr) fail($sformatf("apb read of 0x%03h answered with PSLVERR", addr));
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
   // frames
   class stamp_frame;
     int     number;
@@ -413,11 +437,21 @@ module tb_stamp;
   int     h_link          [HIST];
   int     h_step          [HIST];
   int     h_f3            [HIST];
+  bit     h_blind         [HIST];
   int     pred_fine = 0;
   int     pred_sel = 0;
   int     pred_phase = 0;
   int     pred_epoch = 0;
+  int     pred_calm = 0;
+  int     blind_fine = 0;
   longint fine_cycles = 0;
+  longint calm_cycles = 0;
+  longint calm_rises = 0;
+  longint calm_falls = 0;
+  int     calm_last = 0;
+  int     code_last = -1;
+  longint big_loads = 0;
+  longint small_loads = 0;
 
   always @(negedge clk_ref) begin
     longint        n;
@@ -429,6 +463,11 @@ module tb_stamp;
     int            age;
     int            p;
     int            slope;
+    int            code;
+    int            calm_count;
+    int            d_calm;
+    int            loc_last;
+    int            dummy;
     logic   [93:0] tod;
     n = ref_index(longint'($time));
 
@@ -437,7 +476,14 @@ module tb_stamp;
     d_sel = int'(u_top.u_dmtd.rx_stamp_sel_o);
     d_phase = int'($signed(u_top.u_dmtd.rx_stamp_phase_o));
     d_epoch = int'(u_top.u_dmtd.rx_stamp_epoch_o);
+    d_calm = int'(u_top.u_dmtd.rx_stamp_calm_o);
     if (d_fine) fine_cycles++;
+    if (d_calm != pred_calm)
+      fail($sformatf("rx_stamp_calm_o %0d, the model gives %0d", d_calm, pred_calm));
+    if (pred_calm) calm_cycles++;
+    if (pred_calm && !calm_last) calm_rises++;
+    if (!pred_calm && calm_last) calm_falls++;
+    calm_last = pred_calm;
     if (d_fine != pred_fine || d_sel != pred_sel || d_phase != pred_phase || d_epoch != pred_epoch)
       fail($sformatf(
            "stamp phase fine %0d sel %0d phase %0d epoch %0d, the model gives %0d %0d %0d %0d",
@@ -454,6 +500,7 @@ module tb_stamp;
     h_sel[n%HIST]   = pred_sel;
     h_phase[n%HIST] = pred_phase;
     h_epoch[n%HIST] = pred_epoch;
+    h_blind[n%HIST] = blind_fine != 0;
     h_link[n%HIST]  = int'(u_top.u_mac.link_epoch_o);
     h_step[n%HIST]  = int'(u_top.u_mac.tod_step_epoch_i);
     if (u_top.u_dmtd.smp_valid_o) begin
@@ -461,23 +508,44 @@ module tb_stamp;
       pulse_n = n;
     end
 
+    // the last local code as vp_osc sends it, and as vp_dmtd takes it
+    loc_last = int'(u_top.u_osc.loc_last_o);
+    if (int'(u_top.u_dmtd.loc_last_i) != loc_last)
+      fail($sformatf(
+           "vp_dmtd loc_last_i %0d, vp_osc loc_last_o %0d", u_top.u_dmtd.loc_last_i, loc_last));
+    if (code_last >= 0 && loc_last != code_last) begin
+      if (loc_last - code_last > STAMP_STEP || code_last - loc_last > STAMP_STEP) big_loads++;
+      else small_loads++;
+    end
+    code_last = loc_last;
+
     // the model takes the values of this cycle
     if (!u_top.u_dmtd.rst_ref_n_i) begin
       vpm_stamp_init(ID, LOG2);
+      vpm_stamp_init(BLIND_ID, LOG2);
       pred_fine = 0;
       pred_sel = 0;
       pred_phase = 0;
       pred_epoch = 0;
+      pred_calm = 0;
+      blind_fine = 0;
       h_f3[n%HIST] = 0;
     end else begin
-      usable = vpm_stamp_record(ID, age, p, slope);
+      usable = vpm_stamp_record(ID, age, p, slope, code, calm_count);
       h_f3[n%HIST] = usable && (slope > N / 256 || slope < -(N / 256));
       vpm_stamp_cycle(ID, int'(u_top.u_dmtd.smp_valid_o), int'(u_top.u_dmtd.smp_rx_ok_o),
                       int'(u_top.u_dmtd.smp_rx_phase_o), int'(u_top.u_dmtd.smp_rx_period_o),
                       int'(u_top.u_dmtd.smp_ref_period_o), int'(u_top.u_dmtd.smp_rx_slip_o),
                       int'(u_top.u_dmtd.smp_ref_slip_o), int'(u_top.u_dmtd.rx_avg_o),
                       int'(u_top.u_dmtd.rx_avg_valid_o), int'(u_top.u_dmtd.rx_avg_epoch_o),
-                      int'(u_top.u_dmtd.dmtd_up_o), pred_fine, pred_sel, pred_phase, pred_epoch);
+                      int'(u_top.u_dmtd.dmtd_up_o), loc_last, pred_fine, pred_sel, pred_phase,
+                      pred_epoch, pred_calm);
+      vpm_stamp_cycle(BLIND_ID, int'(u_top.u_dmtd.smp_valid_o), int'(u_top.u_dmtd.smp_rx_ok_o),
+                      int'(u_top.u_dmtd.smp_rx_phase_o), int'(u_top.u_dmtd.smp_rx_period_o),
+                      int'(u_top.u_dmtd.smp_ref_period_o), int'(u_top.u_dmtd.smp_rx_slip_o),
+                      int'(u_top.u_dmtd.smp_ref_slip_o), int'(u_top.u_dmtd.rx_avg_o),
+                      int'(u_top.u_dmtd.rx_avg_valid_o), int'(u_top.u_dmtd.rx_avg_epoch_o),
+                      int'(u_top.u_dmtd.dmtd_up_o), 0, blind_fine, dummy, dummy, dummy, dummy);
     end
 
     // time of day against its model
@@ -494,6 +562,7 @@ module tb_stamp;
   longint fine_side            [ 2];
   longint fine_sel             [ 4];
   longint f3_stamps = 0;
+  longint f5_stamps = 0;
   longint changed = 0;
   longint coarse_over = 0;
   wide_t  worst_allowance = 0;
@@ -602,6 +671,7 @@ module tb_stamp;
             if (!matched && expect_ts == ts && c == int'(coarse) && n == y + 5) begin
               matched = 1'b1;
               latch_n = x;
+              if (c && h_blind[y%HIST]) f5_stamps++;
               if (!c) fine_sel[h_sel[y%HIST]]++;
               if (named_fall != first_fall) changed++;
             end
@@ -685,6 +755,10 @@ module tb_stamp;
     longint set_ns;
     longint set_n;
     logic [93:0] tod;
+    logic [31:0] ctrl;
+    int code_base;
+    int code;
+    int loads;
 
     if (!$value$plusargs("test=%s", test)) test = "stamp";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -701,6 +775,10 @@ module tb_stamp;
     if (!$value$plusargs("avg_log2=%d", avg_log2)) avg_log2 = -1;
     if (!$value$plusargs("aim=%d", aim)) aim = 0;
     if (!$value$plusargs("min_changed=%d", min_changed)) min_changed = 0;
+    if (!$value$plusargs("load=%d", load)) load = 0;
+    if (!$value$plusargs("load_small=%d", load_small)) load_small = 0;
+    if (!$value$plusargs("load_beats=%d", load_beats)) load_beats = 10;
+    if (!$value$plusargs("min_loads=%d", min_loads)) min_loads = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'd7919);
     foreach (fine_side[i]) fine_side[i] = 0;
@@ -712,13 +790,14 @@ module tb_stamp;
     rx_first_fs = real'(REF_FIRST_FS) + rx_phase_ns * 1.0e6;
     inc_units = (64'd1 << 20) + longint'(trim);
     trim_units = trim < 0 ? -longint'(trim) : longint'(trim);
-    fine_bound = wide_t'(64'd49152 + STEP_UNITS + 4 * trim_units);
+    fine_bound = wide_t'(64'd65536 + STEP_UNITS + 4 * trim_units);
     $display("test %s seed %0d, N = 2^%0d, helper setpoint %0d", test, seed, LOG2, HLP_SETPOINT);
     $display("rx %0.3f ppm from %0.3f ns, jitter %0.1f ps rms, trim %0d", rx_ppm, rx_phase_ns,
              jitter_ps, trim);
 
     // power-on, then the link
     vpm_stamp_init(ID, LOG2);
+    vpm_stamp_init(BLIND_ID, LOG2);
     clocks_on = 1'b1;
     #1000;
     rst_por_n = 1'b0;
@@ -731,6 +810,14 @@ module tb_stamp;
     set_sec = 64'd1_700_000_000;
     set_ns  = rollover ? 64'd1_000_000_000 - (run_us / 2) * 1000 : 64'd0;
     if (trim != 0) apb_write(VP_REG_TRIM, 32'(trim));
+
+    // manual local code with no clamp or slew limit, so that a write moves it at once
+    if (load != 0) begin
+      apb_write(VP_REG_LOC_CLAMP, 32'hFFFF_0000);
+      apb_write(VP_REG_SLEW, 32'hFFFF_FFFF);
+      apb_read(VP_REG_CTRL, ctrl);
+      apb_write(VP_REG_CTRL, ctrl | (32'd1 << VP_CTRL_DAC_MANUAL));
+    end
     if (avg_log2 >= 0) apb_write(VP_REG_DMTD_CFG, (32'(avg_log2) << VP_DMTD_AVG_LSB) | 32'h20);
     apb_write(VP_REG_SET_SEC_LO, set_sec[31:0]);
     apb_write(VP_REG_SET_SEC_HI, {16'd0, set_sec[47:32]});
@@ -748,8 +835,25 @@ module tb_stamp;
     boundary_units = (wide_t'(set_sec) + 1) * UNITS_PER_SEC;
     anchored = 1'b1;
 
-    // frames until the end of the run, then every stamp in
+    // frames until the end of the run, then every stamp in; with load set, the local
+    // code goes up and down by load and then by load_small, load_beats beats apart
     frames_on = 1'b1;
+    if (load != 0) begin
+      code_base = int'(u_top.u_osc.loc_last_o);
+      loads = 0;
+      while ($time + longint'(load_beats) * (N + 1) * REF_PERIOD_FS <
+             run_us * 1_000_000_000 - 1_000_000_000) begin
+        repeat (load_beats * (N + 1)) @(posedge clk_ref);
+        case (loads % 4)
+          0: code = code_base + load;
+          1: code = code_base;
+          2: code = code_base + load_small;
+          default: code = code_base;
+        endcase
+        apb_write(VP_REG_MAN_LOC, 32'(code));
+        loads++;
+      end
+    end
     #(run_us * 1_000_000_000 - $time);
     frames_on = 1'b0;
     wait (frames_done);
@@ -786,6 +890,16 @@ module tb_stamp;
       fail($sformatf(
            "fine stamps with capture 00 %0d and 11 %0d, both needed", fine_sel[0], fine_sel[3]));
     if (rollover && borrows == 0) fail("no stamp borrowed from the second before its L");
+    if (big_loads < min_loads)
+      fail($sformatf(
+           "%0d loads of the local DAC beyond VP_STAMP_STEP, %0d needed", big_loads, min_loads));
+    if (min_loads > 0 && (f5_stamps == 0 || calm_rises < 2 || calm_falls < 1))
+      fail($sformatf(
+           "F5 made %0d stamps coarse, calm output rose %0d and fell %0d times",
+           f5_stamps,
+           calm_rises,
+           calm_falls
+           ));
     if (changed < min_changed)
       fail($sformatf("capture choice changed at %0d stamps, %0d needed", changed, min_changed));
 
@@ -798,6 +912,9 @@ module tb_stamp;
              borrows);
     $display("capture choice changed between the two latches at %0d stamps, %0d frames aimed",
              changed, aimed);
+    $display("local code loads beyond VP_STAMP_STEP %0d, within it %0d, stamps coarse by F5 %0d",
+             big_loads, small_loads, f5_stamps);
+    $display("calm cycles %0d, rises %0d, falls %0d", calm_cycles, calm_rises, calm_falls);
     $display("coarse stamps beyond 16 ns by the rx edges after E %0d, worst allowance %0.4f ns",
              coarse_over, units_ns(worst_allowance));
     if (errors > 0) $fatal(1, "FAIL %s: %0d errors", test, errors);
