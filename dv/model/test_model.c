@@ -1701,8 +1701,12 @@ static void test_stamp(void)
   stamp_step(&st, &in);
   out = stamp_step(&st, &in);
   check(!out.fine, "a sample without an rx edge does not make it usable", NULL);
+  check_i64("a slip zeroes the calm count", st.calm_count, 0);
   out = stamp_sample(&st, 520, 0, 8192, 0, 0);
-  check(stamp_is(out, 1, 2, 8192, 7), "the next good sample does", NULL);
+  check(!out.fine && st.calm_count == 1, "one good sample after a slip brings the calm count to 1",
+        NULL);
+  out = stamp_sample(&st, 520, 0, 8192, 0, 0);
+  check(stamp_is(out, 1, 2, 8192, 7), "the second good sample makes it fine", NULL);
   stamp_step(&st, &in);
   in = stamp_quiet(8192);
   out = stamp_step(&st, &in);
@@ -1774,12 +1778,10 @@ static void test_stamp(void)
   out = stamp_hold(&st, 29999);
   check(out.fine, "the code back within VP_STAMP_STEP before a record: fine again", NULL);
 
-  // a slip marks the record unusable but leaves the calm count
-  out = stamp_sample(&st, 512, 0, 8192, 1, 0);
-  check(!out.fine && st.calm_count == 2, "a slip leaves the calm count at 2", NULL);
-  out = stamp_hold(&st, 29999);
-  check(!out.fine, "no fine output while the record is unusable", NULL);
-  check(vp_stamp_f5(&st, 29999), "F5 holds while the record is unusable", NULL);
+  // a slip marks the record unusable and zeroes the calm count, so F5 fails too
+  out = stamp_sample(&st, 512, 0, 8192, 0, 1);
+  check(!out.fine && st.calm_count == 0, "a ref slip zeroes the calm count", NULL);
+  check(!vp_stamp_f5(&st, 29999), "F5 fails after a slip", NULL);
 
   // calm counter: high 6(N+1) cycles after the first cycle in which F5 held
   vp_stamp_init(&st, STAMP_LOG2);
@@ -1822,6 +1824,20 @@ static void test_stamp(void)
   out = stamp_hold(&st, 30000 + 2497);
   check(!out.calm && st.calm_run == 0, "one cycle beyond VP_STAMP_STEP restarts the count",
         NULL);
+  for (int k = 0; k < 6 * STAMP_N + 6; k++) {
+    stamp_hold(&st, 30000);
+  }
+  out = stamp_hold(&st, 30000);
+  check(out.calm, "calm again before the slip", NULL);
+  in = stamp_quiet(8192);
+  in.loc_last = 30000;
+  in.smp_valid = 1;
+  in.rx_ok = 1;
+  in.rx_slip = 1;
+  out = stamp_step(&st, &in);
+  check(out.calm, "the calm output holds in the cycle after the slip's own cycle", NULL);
+  out = stamp_hold(&st, 30000);
+  check(!out.calm && st.calm_run == 0, "an rx slip drops the calm output one cycle later", NULL);
   in = stamp_quiet(8192);
   in.loc_last = 30000;
   in.dmtd_up = 0;

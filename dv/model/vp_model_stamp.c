@@ -72,6 +72,7 @@ void vp_stamp_cycle(vp_stamp_t *st, const vp_stamp_in_t *in, vp_stamp_out_t *nex
   if (in->smp_valid && in->rx_ok) {
     if (in->rx_slip || in->ref_slip) {
       st->usable = 0;
+      st->calm_count = 0;
     } else {
       if (code_distance(in->loc_last, st->c) > st->step) {
         st->calm_count = 0;
