@@ -811,7 +811,9 @@ module tb_stamp;
     set_ns  = rollover ? 64'd1_000_000_000 - (run_us / 2) * 1000 : 64'd0;
     if (trim != 0) apb_write(VP_REG_TRIM, 32'(trim));
 
-    // manual local code with no clamp or slew limit, so that a write moves it at once
+    // Manual local code with no clamp or slew limit, so that a write moves it at once. The
+    // servo stays enabled and its requests are ignored, because CTRL.SERVO_EN low would
+    // drop the helper lock and with it every rx average.
     if (load != 0) begin
       apb_write(VP_REG_LOC_CLAMP, 32'hFFFF_0000);
       apb_write(VP_REG_SLEW, 32'hFFFF_FFFF);
