@@ -21,6 +21,10 @@ cfg_alpha_wr_i        in   1      one cycle, alpha was written
 cfg_median_n_i        in   4      median length N
 cfg_outlier_bound_i   in   32     outlier bound, unsigned
 link_bitslide_i       in   5      own receive bit slide in UI
+cfg_role_master_i     in   1      node is a master, so the peer trim is not used
+cfg_trim_i            in   32     own trim, signed, 2^-16 ns per cycle
+peer_trim_i           in   32     master's trim from the calibration TLV, same format
+peer_trim_valid_i     in   1      ``peer_trim_i`` is valid
 rec_valid_i           in   1      a record is offered
 rec_ready_o           out  1      the record is taken when both are high
 rec_t1_i .. rec_t4_i  in   94     stamps, ``{sec, ns, frac}``
@@ -52,7 +56,7 @@ Record arithmetic
 ~~~~~~~~~~~~~~~~~
 
 For a stamp ``t``, ``sub(t) = t.ns x 2^16 + t.frac``. A record is computed with
-the configuration, the own bit slide ``b`` (``link_bitslide_i``) and the ratio
+the configuration (the trim inputs included), the own bit slide ``b`` (``link_bitslide_i``) and the ratio
 ``R`` in force in the cycle in which it is taken.
 
 ==================  =======================================================================
@@ -143,8 +147,37 @@ There the offset is ``cal_offset_sec_o`` seconds plus ``cal_offset_sub_o``,
 and the sub-second part lies in 0 .. S - 1 whenever ``|delay_ms + cf_ms|`` is
 below one second (S = 10^9 x 2^16). The seconds are taken modulo 2^48.
 
-``cal_cycle_phase_o`` is ``{t3.ns[3:0], t3.frac} - {t1.ns[3:0], t1.frac}``
-modulo 2^20 and ``cal_t2_o`` is ``t2``.
+``cal_t2_o`` is ``t2``.
+
+Cycle phase
+~~~~~~~~~~~
+
+``cal_cycle_phase_o`` is the difference of the two time scales inside one ref
+cycle, the own time minus the master time at the master's ref edge that
+carries t1. Both t1 and t3 are stamps of ref edges, so without a trim their
+difference modulo 16 ns would be exact. The own time of day advances by
+2^20 + ``tr`` per cycle, however, where ``tr`` is the clamped trim of vp_tod,
+and t3 is taken ``n`` cycles after that edge, so the difference also holds
+``n x tr``, which is removed:
+
+=====================  =======================================================================
+Quantity               Definition
+=====================  =======================================================================
+``tr``                 ``cfg_trim_i``, plus ``peer_trim_i`` when ``cfg_role_master_i`` is low
+                       and ``peer_trim_valid_i`` is high (33-bit signed sum), limited to
+                       -2^19 .. 2^19 - 1
+``n``                  ``(d(t3, t2) + delay_ms + cf_ms + 2^19) >>> 20``
+``cal_cycle_phase_o``  ``({t3.ns[3:0], t3.frac} - {t1.ns[3:0], t1.frac} - n x tr)`` modulo
+                       2^20
+=====================  =======================================================================
+
+Only the low 20 bits of ``n`` and ``tr`` enter the result.
+``d(t3, t2) + delay_ms + cf_ms`` is t3 - t1 less the offset, the own time that
+has passed since the edge of t1. It is divided by 2^20 and not by
+2^20 + ``tr``, so ``n`` can be off by about ``n x tr / 2^20`` and the result
+by that many times ``tr`` units, about 0.4 ps for a trim of 20 units with t3
+taken 1 ms after t1. A record whose exchange spans a change of the trim is
+off by ``n`` times the change.
 
 Phase setpoint
 ~~~~~~~~~~~~~~
