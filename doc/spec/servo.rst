@@ -156,6 +156,13 @@ RELOCK          Main phase loop closed at once on the current setpoint, lock
                 which ``srv_locked`` rises.
 ==============  ===================================================================
 
+FREQ needs no calibration result to pull in, and its loop keeps running while
+it waits for ``cal_setpoint_valid``, so it makes progress although no record
+is released while the receive stamps are coarse, because with the gains of
+either column below the loop holds the rx phase slope well inside the 1.6 ppm
+at N = 2^10 and 0.1 ppm at 2^14 within which both nodes make fine stamps
+(DDMTD phase detector, Stamp phase).
+
 A sample without ``smp_rx_ok`` updates no main loop and counts towards no
 consecutive count, nor does it clear one. The servo disabled or a restart
 returns the machine to IDLE at once. In the acquire states (WAIT_HELPER to
