@@ -618,6 +618,8 @@ module tb_servo_smoke;
     drive_tod();
 
     // 10 MHz level on the ref edge and the 400 ns windows
+    // after a step the windows go on from the next 400 ns boundary, where vp_tod waits for the
+    // next whole second, so a relock within a second of a step is covered here and not there
     if (windows_on) begin
       if (win_pos == 26) begin
         ext10_pattern <= win_bits;
@@ -1115,14 +1117,14 @@ module tb_servo_smoke;
       "large": begin
         mst_sec = 1700000000 + ($urandom % 1000);
       end
-      "free", "ext": begin
+      "free", "ext", "ext_shift", "ext_restart": begin
         cfg_role_master = 1'b1;
-        cfg_extref = test_name == "ext";
+        cfg_extref = test_name != "free";
         link_on = 0;
         link_up = 1'b0;
         master_valid = 1'b0;
         cal_every = 0;
-        ext_on = test_name == "ext";
+        ext_on = cfg_extref;
         windows_on = ext_on;
       end
       default: ;
@@ -1272,6 +1274,41 @@ module tb_servo_smoke;
         wait_locked(1000, taken);
         check_pps(4);
         if (steps > 2) fail($sformatf("%0d steps", steps));
+      end
+
+      "ext_shift": begin
+        wait_state(S_TRACK, 6000, taken);
+        wait_locked(1000, taken);
+        check_pps(4);
+        // the reference goes away and comes back 37.3 ns later in phase
+        ext_on = 0;
+        wait_state(S_HOLD, 200, taken);
+        e_frac -= 0.373;
+        ext_on   = 1;
+        ext_seen = 0;
+        wait_state(S_EXT_FREQ, 200, taken);
+        wait_state(S_TRACK, 6000, taken);
+        wait_locked(1000, taken);
+        check_pps(4);
+        if (steps != 2) fail($sformatf("%0d steps", steps));
+      end
+
+      "ext_restart": begin
+        wait_state(S_TRACK, 6000, taken);
+        wait_locked(1000, taken);
+        check_pps(4);
+        // restart with the local oscillator 40 ppm away and the reference 21.1 ns earlier
+        between_updates();
+        y_loc0 = y_loc0 + 40.0e-6;
+        e_frac += 0.211;
+        cfg_restart <= 1'b1;
+        @(posedge clk);
+        cfg_restart <= 1'b0;
+        wait_state(S_IDLE, 10, taken);
+        wait_state(S_TRACK, 6000, taken);
+        wait_locked(1000, taken);
+        check_pps(4);
+        if (steps != 2) fail($sformatf("%0d steps", steps));
       end
 
       default: $fatal(1, "unknown test %s", test_name);
