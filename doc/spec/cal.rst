@@ -154,11 +154,12 @@ Cycle phase
 
 ``cal_cycle_phase_o`` is the difference of the two time scales inside one ref
 cycle, the own time minus the master time at the master's ref edge that
-carries t1. Both t1 and t3 are stamps of ref edges, so without a trim their
-difference modulo 16 ns would be exact. The own time of day advances by
-2^20 + ``tr`` per cycle, however, where ``tr`` is the clamped trim of vp_tod,
-and t3 is taken ``n`` cycles after that edge, so the difference also holds
-``n x tr``, which is removed:
+carries t1. Both t1 and t3 are stamps of ref edges, but two corrections are
+needed before their difference modulo 16 ns is exact. The fraction of t1
+travels in ``cf_ms`` (Protocol engine, Frames sent), so the whole stamp is
+t1 + ``cf_ms``. The own time of day advances by 2^20 + ``tr`` per cycle, where
+``tr`` is the clamped trim of vp_tod, and t3 is taken ``n`` cycles after the
+edge of t1, so the difference also holds ``n x tr``.
 
 =====================  =======================================================================
 Quantity               Definition
@@ -166,18 +167,18 @@ Quantity               Definition
 ``tr``                 ``cfg_trim_i``, plus ``peer_trim_i`` when ``cfg_role_master_i`` is low
                        and ``peer_trim_valid_i`` is high (33-bit signed sum), limited to
                        -2^19 .. 2^19 - 1
-``n``                  ``(d(t3, t2) + delay_ms + cf_ms + 2^19) >>> 20``
-``cal_cycle_phase_o``  ``({t3.ns[3:0], t3.frac} - {t1.ns[3:0], t1.frac} - n x tr)`` modulo
-                       2^20
+``n``                  ``(d(t3, t2) + delay_ms + 2^19) >>> 20``
+``cal_cycle_phase_o``  ``{t3.ns[3:0], t3.frac} - {t1.ns[3:0], t1.frac} - cf_ms - n x tr``,
+                       modulo 2^20
 =====================  =======================================================================
 
-Only the low 20 bits of ``n`` and ``tr`` enter the result.
-``d(t3, t2) + delay_ms + cf_ms`` is t3 - t1 less the offset, the own time that
-has passed since the edge of t1. It is divided by 2^20 and not by
-2^20 + ``tr``, so ``n`` can be off by about ``n x tr / 2^20`` and the result
-by that many times ``tr`` units, about 0.4 ps for a trim of 20 units with t3
-taken 1 ms after t1. A record whose exchange spans a change of the trim is
-off by ``n`` times the change.
+Only the low 20 bits of ``cf_ms``, ``n`` and ``tr`` enter the result.
+``d(t3, t2) + delay_ms`` is the own time that has passed from the edge of t1
+to t3, because the Sync arrives ``delay_ms`` after t1. It is divided by 2^20
+and not by 2^20 + ``tr``, so ``n`` can be off by about ``n x tr / 2^20`` and
+the result by that many times ``tr`` units, about 0.4 ps for a trim of 20
+units with t3 taken 1 ms after t1. A record whose exchange spans a change of
+the trim is off by ``n`` times the change.
 
 Phase setpoint
 ~~~~~~~~~~~~~~
