@@ -10,6 +10,10 @@ module vp_cal #(
     cfg_median_n_i,
     cfg_outlier_bound_i,
     link_bitslide_i,
+    cfg_role_master_i,
+    cfg_trim_i,
+    peer_trim_i,
+    peer_trim_valid_i,
     rec_valid_i,
     rec_ready_o,
     rec_t1_i,
@@ -49,6 +53,11 @@ module vp_cal #(
   localparam integer FIXED_W = VP_DELAY_W + 3;
   localparam integer BOUND_W = VP_DIFF_W + 1;
   localparam [VP_DIFF_W-1:0] SUB_PER_SEC = 64'd65536000000000;
+  localparam integer TRIM_SUM_W = VP_TRIM_W + 1;
+  localparam integer ELAPSED_W = 2 * VP_CYCLE_SUB_W;
+  localparam [TRIM_SUM_W-1:0] TRIM_MAX = 33'd524287;
+  localparam [TRIM_SUM_W-1:0] TRIM_MIN = 33'h1_FFF8_0000;
+  localparam [ELAPSED_W-1:0] HALF_CYCLE_SUB = 40'd524288;
 
   localparam integer STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
@@ -77,6 +86,10 @@ module vp_cal #(
   input wire [VP_MEDIAN_W-1:0] cfg_median_n_i;
   input wire [31:0] cfg_outlier_bound_i;
   input wire [VP_SLIDE_W-1:0] link_bitslide_i;
+  input wire cfg_role_master_i;
+  input wire [VP_TRIM_W-1:0] cfg_trim_i;
+  input wire [VP_TRIM_W-1:0] peer_trim_i;
+  input wire peer_trim_valid_i;
   input wire rec_valid_i;
   output wire rec_ready_o;
   input wire [VP_TS_W-1:0] rec_t1_i;
@@ -156,6 +169,7 @@ module vp_cal #(
   reg  [              31:0] bound_r;
   reg  [   VP_MEDIAN_W-1:0] size_r;
   reg  [    VP_RATIO_W-1:0] ratio_r;
+  reg  [VP_CYCLE_SUB_W-1:0] trim_r;
 
   // intermediate results
   reg  [       SCALE_W-1:0] scale41_r;
@@ -165,6 +179,7 @@ module vp_cal #(
   reg  [      VP_SEC_W-1:0] cross_sec_r;
   reg  [           SUB_W:0] cross_sub_r;
   reg  [VP_CYCLE_SUB_W-1:0] cycle_r;
+  reg  [VP_CYCLE_SUB_W-1:0] cycles_r;
   reg  [   SLIDE_SUB_W-1:0] peer_slide_sub_r;
   reg  [   SLIDE_SUB_W-1:0] slide_sub_r;
   reg  [       FIXED_W-1:0] fixed_peer_r;
@@ -233,6 +248,16 @@ module vp_cal #(
   wire [       SCALE_W-1:0] scale32_next;
   wire [          LOG2-1:0] setpoint_record;
   wire [          LOG2-1:0] setpoint_slide;
+  wire [    TRIM_SUM_W-1:0] trim_sum;
+  wire                      trim_high;
+  wire                      trim_low;
+  wire [VP_CYCLE_SUB_W-1:0] trim_clamped;
+  // only the cycle count above the rounding point is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     ELAPSED_W-1:0] elapsed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VP_CYCLE_SUB_W-1:0] trim_drift;
+  wire [VP_CYCLE_SUB_W-1:0] cycle_whole;
 
   vp_cal_div u_div (
       .clk_ref_i  (clk_ref_i),
@@ -294,6 +319,23 @@ module vp_cal #(
   assign slide_delay = last_peer_dtx_r + last_fiber_ms_r + drx_own_r[VP_CYCLE_SUB_W-1:0];
   assign setpoint_load = (state_r == ST_RESULT) || (state_r == ST_SLIDE2);
 
+  // own trim as vp_tod clamps it, low bits only
+  assign trim_sum = {cfg_trim_i[VP_TRIM_W-1], cfg_trim_i}
+      + ((!cfg_role_master_i && peer_trim_valid_i)
+         ? {peer_trim_i[VP_TRIM_W-1], peer_trim_i} : {TRIM_SUM_W{1'b0}});
+  assign trim_high = !trim_sum[TRIM_SUM_W-1] && (trim_sum > TRIM_MAX);
+  assign trim_low = trim_sum[TRIM_SUM_W-1] && (trim_sum < TRIM_MIN);
+  assign trim_clamped = trim_high ? TRIM_MAX[VP_CYCLE_SUB_W-1:0]
+      : trim_low ? TRIM_MIN[VP_CYCLE_SUB_W-1:0] : trim_sum[VP_CYCLE_SUB_W-1:0];
+
+  // t3 against the whole t1, whose fraction travels in cf_ms
+  assign cycle_whole = t3_sub_r[VP_CYCLE_SUB_W-1:0] - t1_sub_r[VP_CYCLE_SUB_W-1:0]
+      - cf_ms_r[VP_CYCLE_SUB_W-1:0];
+
+  // own cycles from the edge of t1 to t3, and the trim they carry
+  assign elapsed = d32_r[ELAPSED_W-1:0] + delay_ms_r[ELAPSED_W-1:0] + HALF_CYCLE_SUB;
+  assign trim_drift = cycles_r * trim_r;
+
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
       state_r <= ST_IDLE;
@@ -354,6 +396,7 @@ module vp_cal #(
       bound_r      <= 32'd0;
       size_r       <= {VP_MEDIAN_W{1'b0}};
       ratio_r      <= {VP_RATIO_W{1'b0}};
+      trim_r       <= {VP_CYCLE_SUB_W{1'b0}};
     end else if (accept) begin
       {t1_sec_r, t1_sub_r} <= rec_t1_i;
       {t2_sec_r, t2_sub_r} <= rec_t2_i;
@@ -372,6 +415,7 @@ module vp_cal #(
       bound_r              <= cfg_outlier_bound_i;
       size_r               <= size_odd;
       ratio_r              <= ratio;
+      trim_r               <= trim_clamped;
     end else if (state_r == ST_SLIDE1) begin
       drx_r   <= cfg_drx_i;
       slide_r <= link_bitslide_i;
@@ -388,6 +432,7 @@ module vp_cal #(
       cross_sec_r      <= {VP_SEC_W{1'b0}};
       cross_sub_r      <= {(SUB_W + 1) {1'b0}};
       cycle_r          <= {VP_CYCLE_SUB_W{1'b0}};
+      cycles_r         <= {VP_CYCLE_SUB_W{1'b0}};
       peer_slide_sub_r <= {SLIDE_SUB_W{1'b0}};
       slide_sub_r      <= {SLIDE_SUB_W{1'b0}};
       fixed_peer_r     <= {FIXED_W{1'b0}};
@@ -415,7 +460,7 @@ module vp_cal #(
           sub32_r          <= {1'b0, t3_sub_r} - {1'b0, t2_sub_r};
           cross_sec_r      <= t2_sec_r - t1_sec_r;
           cross_sub_r      <= {1'b0, t2_sub_r} - {1'b0, t1_sub_r};
-          cycle_r          <= t3_sub_r[VP_CYCLE_SUB_W-1:0] - t1_sub_r[VP_CYCLE_SUB_W-1:0];
+          cycle_r          <= cycle_whole;
           peer_slide_sub_r <= peer_slide_sub;
           slide_sub_r      <= slide_sub;
         end
@@ -470,6 +515,7 @@ module vp_cal #(
               || (cross_sec_r == {{(VP_SEC_W - 1) {1'b0}}, 1'b1})
               || (cross_sec_r == {VP_SEC_W{1'b1}});
           setpoint_next_r <= setpoint_record;
+          cycles_r <= elapsed[ELAPSED_W-1:VP_CYCLE_SUB_W];
         end
         ST_SLIDE1: begin
           drx_own_r <= {3'b000, cfg_drx_i} + {{(FIXED_W - SLIDE_SUB_W) {1'b0}}, link_slide_sub};
@@ -500,7 +546,7 @@ module vp_cal #(
       if (state_r == ST_RESULT) begin
         out_delay_ms_r  <= delay_ms_r;
         out_fiber_mm_r  <= median;
-        out_cycle_r     <= cycle_r;
+        out_cycle_r     <= cycle_r - trim_drift;
         out_t2_r        <= {t2_sec_r, t2_sub_r};
         last_peer_dtx_r <= peer_dtx_r[VP_CYCLE_SUB_W-1:0];
         last_fiber_ms_r <= fiber_ms_r[VP_CYCLE_SUB_W-1:0];
