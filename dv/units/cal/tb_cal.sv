@@ -47,6 +47,10 @@ module tb_cal;
   logic [3:0] cfg_median_n = 4'd1;
   logic [31:0] cfg_bound = 32'hFFFF_FFFF;
   logic [4:0] bitslide = '0;
+  logic role_master = 1'b0;
+  logic [31:0] cfg_trim = '0;
+  logic [31:0] peer_trim = '0;
+  logic peer_trim_valid = 1'b0;
   logic rec_valid = 1'b0;
   logic rec_ready;
   logic rec_ready10;
@@ -104,6 +108,10 @@ module tb_cal;
       .cfg_median_n_i      (cfg_median_n),
       .cfg_outlier_bound_i (cfg_bound),
       .link_bitslide_i     (bitslide),
+      .cfg_role_master_i   (role_master),
+      .cfg_trim_i          (cfg_trim),
+      .peer_trim_i         (peer_trim),
+      .peer_trim_valid_i   (peer_trim_valid),
       .rec_valid_i         (rec_valid),
       .rec_ready_o         (rec_ready),
       .rec_t1_i            (t1),
@@ -143,6 +151,10 @@ module tb_cal;
       .cfg_median_n_i      (cfg_median_n),
       .cfg_outlier_bound_i (cfg_bound),
       .link_bitslide_i     (bitslide),
+      .cfg_role_master_i   (role_master),
+      .cfg_trim_i          (cfg_trim),
+      .peer_trim_i         (peer_trim),
+      .peer_trim_valid_i   (peer_trim_valid),
       .rec_valid_i         (rec_valid),
       .rec_ready_o         (rec_ready10),
       .rec_t1_i            (t1),
@@ -226,6 +238,16 @@ module tb_cal;
     return ((residue + (longint'(1) << (19 - log2))) >> (20 - log2)) & ((longint'(1) << log2) - 1);
   endfunction
 
+  // own trim as vp_tod clamps it
+  function automatic longint trim_of();
+    longint sum;
+    sum = longint'($signed(cfg_trim));
+    if (!role_master && peer_trim_valid) sum += longint'($signed(peer_trim));
+    if (sum > 524287) sum = 524287;
+    if (sum < -524288) sum = -524288;
+    return sum;
+  endfunction
+
   function automatic longint median_of(longint values[$]);
     longint sorted[$];
     sorted = values;
@@ -248,6 +270,7 @@ module tb_cal;
     longint fiber_ms;
     longint sd;
     longint u;
+    longint cycles;
     int size;
 
     size = int'(cfg_median_n) | 1;
@@ -300,7 +323,10 @@ module tb_cal;
       end
     end
     out.offset_sec &= 64'h0000_FFFF_FFFF_FFFF;
-    out.cycle_phase = ((r.t3_sub & 64'hF_FFFF) - (r.t1_sub & 64'hF_FFFF)) & 64'hF_FFFF;
+    // whole t1 is t1 + cf_ms, and the own cycles from its edge to t3 carry the trim
+    cycles = (d32 + out.delay_ms + 64'h8_0000) >>> 20;
+    out.cycle_phase = ((r.t3_sub & 64'hF_FFFF) - (r.t1_sub & 64'hF_FFFF) - r.cf_ms
+        - cycles * trim_of()) & 64'hF_FFFF;
     out.t2_sec = r.t2_sec;
     out.t2_sub = r.t2_sub;
     out.setpoint14 = setpoint_of(out.delay_ms, 14);
@@ -330,6 +356,7 @@ module tb_cal;
     int c_setpoint;
     int c_valid;
     for (int id = 0; id < 2; id++) begin
+      vpm_cal_trim(id, int'(role_master), int'(cfg_trim), int'(peer_trim), int'(peer_trim_valid));
       c_valid = vpm_cal_record(id, int'(cfg_dtx), int'(cfg_drx), int'(cfg_median_n), int'(cfg_bound),
                                t1, t2, t3, t4, longint'(cf_ms), longint'(cf_sm), int'(peer_dtx),
                                int'(peer_drx), int'(peer_slide), int'(bitslide), c_delay, c_fiber,
@@ -749,6 +776,64 @@ module tb_cal;
     wait_idle();
   endtask
 
+  task automatic test_trim();
+    longint trims[6] = '{1, -1, 105, -3000, 600000, -700000};
+    cfg_median_n = 4'd1;
+    cfg_dtx = 32'd300 * NS;
+    cfg_drx = 32'd200 * NS;
+    peer_dtx = 32'd250 * NS;
+    peer_drx = 32'd150 * NS;
+    // master trim alone, own trim alone, both, and sums past the clamp
+    foreach (trims[i]) begin
+      peer_trim = trims[i][31:0];
+      peer_trim_valid = 1'b1;
+      cfg_trim = '0;
+      send(8000 + i, rnd(0, 999_999) * NS, rnd(0, 65536 * 16) - 65536 * 8, 10000 * NS + rnd(0, 9999),
+           10000 * NS, rnd(100, 1_000_000) * NS, rnd(0, 65536 * 50), rnd(0, 65536 * 50));
+      cfg_trim = trims[(i + 1) % 6][31:0];
+      send(8100 + i, rnd(0, 999_999) * NS, rnd(0, 65536 * 16), 5000 * NS, 5000 * NS + rnd(0, 9999),
+           rnd(100, 2_000_000) * NS);
+    end
+    cfg_trim = 32'h7FFF_FFFF;
+    peer_trim = 32'h7FFF_FFFF;
+    send(8200, 0, 777, 20000 * NS, 20000 * NS, 300_000 * NS);
+    cfg_trim = 32'h8000_0000;
+    peer_trim = 32'h8000_0000;
+    send(8201, 0, -777, 20000 * NS, 20000 * NS, 300_000 * NS);
+    // the peer trim is not used without its valid flag or in a master
+    cfg_trim = 32'd3;
+    peer_trim = 32'd40;
+    peer_trim_valid = 1'b0;
+    send(8202, 0, 0, 20000 * NS, 20000 * NS, 700_000 * NS);
+    peer_trim_valid = 1'b1;
+    role_master = 1'b1;
+    send(8203, 0, 0, 20000 * NS, 20000 * NS, 700_000 * NS);
+    role_master = 1'b0;
+    // random trims and gaps, the trim changed while a record is in flight
+    for (int i = 0; i < 40; i++) begin
+      cfg_trim = 32'(rnd(-200, 200));
+      peer_trim = 32'(rnd(-200, 200));
+      peer_trim_valid = rnd(0, 3) != 0;
+      fork
+        send(8300 + i, rnd(0, 999_999) * NS + rnd(0, 65535), rnd(0, 65536 * 40) - 65536 * 20,
+             rnd(1, 65536 * 60000), rnd(1, 65536 * 60000), rnd(0, 65536 * 3_000_000),
+             rnd(0, 65536 * 100), rnd(0, 65536 * 100));
+        begin
+          cycles(int'(rnd(0, 20)));
+          cfg_trim = 32'(rnd(-200, 200));
+        end
+      join
+    end
+    wait_idle();
+    cfg_trim = '0;
+    peer_trim = '0;
+    peer_trim_valid = 1'b0;
+    cfg_dtx = '0;
+    cfg_drx = '0;
+    peer_dtx = '0;
+    peer_drx = '0;
+  endtask
+
   initial begin
     string test;
     int seed;
@@ -774,6 +859,7 @@ module tb_cal;
     if (test == "setpoint" || test == "all") test_setpoint_edges();
     if (test == "size" || test == "all") test_size_change();
     if (test == "reset" || test == "all") test_reset();
+    if (test == "trim" || test == "all") test_trim();
 
     wait_idle();
     cycles(5);
