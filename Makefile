@@ -16,7 +16,7 @@ MODEL_SRCS := $(filter-out dv/model/vp_model_dpi.c,$(wildcard dv/model/vp_model*
 
 all: ci
 
-ci: lint elab mutants test
+ci: lint elab mutants test formal
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -52,7 +52,10 @@ mutants:
 synth:
 	bash syn/run_synth.sh
 
-coverage formal pnr:
+formal:
+	bash dv/formal/run_formal.sh
+
+coverage pnr:
 	@echo "make $@: not built yet (see the known issues in README.md)"; exit 1
 
 clean:
