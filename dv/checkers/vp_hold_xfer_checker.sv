@@ -5,6 +5,7 @@ module vp_hold_xfer_checker #(
     input logic             src_clk_i,
     input logic             src_rst_n,
     input logic             src_valid_i,
+    input logic [WIDTH-1:0] src_data_i,
     input logic             src_ready_o,
     input logic             busy,
     input logic [WIDTH-1:0] hold_r,
@@ -48,6 +49,50 @@ module vp_hold_xfer_checker #(
   a_one_capture_per_request :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_n || !both_rst_n || !started) dst_valid_o |-> (ack_r == req_sync));
 
+  // requests accepted and deliveries seen, with the data of each request by
+  // its position; a delivery counts once its pulse is over
+  logic [      1:0] sent;
+  logic [      1:0] delivered;
+  logic [WIDTH-1:0] sent_data [0:1];
+  logic [      1:0] open_count;
+  logic [      1:0] waiting;
+  assign open_count = sent - delivered;
+  assign waiting    = open_count - dst_valid_o;
+
+  always_ff @(posedge src_clk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      sent <= '0;
+    end else if (src_valid_i && src_ready_o) begin
+      sent               <= sent + 1'b1;
+      sent_data[sent[0]] <= src_data_i;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      delivered <= '0;
+    end else if (dst_valid_o) begin
+      delivered <= delivered + 1'b1;
+    end
+  end
+
+  // one delivery per request, with the requested word held still meanwhile
+  a_no_request_while_open :
+  assert property (@(posedge src_clk_i) disable iff (!both_rst_n || !started)
+      src_valid_i && src_ready_o |-> waiting == 2'd0);
+
+  a_delivery_has_request :
+  assert property (@(posedge dst_clk_i) disable iff (!both_rst_n || !started)
+      dst_valid_o |-> open_count != 2'd0 && waiting <= 2'd1);
+
+  a_delivered_word :
+  assert property (@(posedge dst_clk_i) disable iff (!both_rst_n || !started)
+      dst_valid_o |-> dst_data_o == sent_data[delivered[0]]);
+
+  a_word_held_while_open :
+  assert property (@(posedge src_clk_i) disable iff (!both_rst_n || !started)
+      waiting != 2'd0 |-> hold_r == sent_data[!sent[0]]);
+
 endmodule
 
 bind vp_hold_xfer vp_hold_xfer_checker #(
@@ -57,6 +102,7 @@ bind vp_hold_xfer vp_hold_xfer_checker #(
     .src_clk_i  (src_clk_i),
     .src_rst_n  (src_rst_n),
     .src_valid_i(src_valid_i),
+    .src_data_i (src_data_i),
     .src_ready_o(src_ready_o),
     .busy       (busy),
     .hold_r     (hold_r),
