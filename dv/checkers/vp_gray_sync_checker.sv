@@ -5,7 +5,8 @@ module vp_gray_sync_checker #(
     input logic             src_rst_n_i,
     input logic             src_clear_i,
     input logic             src_event_i,
-    input logic [WIDTH-1:0] src_gray_r
+    input logic [WIDTH-1:0] src_gray_r,
+    input logic [WIDTH-1:0] src_bin_r
 );
 
   // one gray step per event, events at least two source cycles apart
@@ -18,6 +19,10 @@ module vp_gray_sync_checker #(
 
   a_event_spacing :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_n_i) src_event_i |=> !src_event_i);
+
+  a_gray_of_count :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_n_i)
+      src_gray_r == (src_bin_r ^ (src_bin_r >> 1)));
 
   a_clear_holds_zero :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_n_i)
@@ -32,5 +37,6 @@ bind vp_gray_sync vp_gray_sync_checker #(
     .src_rst_n_i(src_rst_n_i),
     .src_clear_i(src_clear_i),
     .src_event_i(src_event_i),
-    .src_gray_r (src_gray_r)
+    .src_gray_r (src_gray_r),
+    .src_bin_r  (src_bin_r)
 );
