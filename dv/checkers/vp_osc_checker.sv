@@ -1,4 +1,6 @@
-module vp_osc_spi_checker (
+module vp_osc_spi_checker #(
+    parameter logic [15:0] RESET_CODE = 16'h8000
+) (
     input wire        clk_ref_i,
     input wire        rst_por_n_i,
     input wire        ref_up_i,
@@ -42,18 +44,37 @@ module vp_osc_spi_checker (
     return (a > b) ? {1'b0, a - b} : {1'b0, b - a};
   endfunction
 
-  // slew against the last code sent, clamp unless the slew held the code back
+  // last code loaded into the shifter
+  logic [15:0] sent;
+  always_ff @(posedge clk_ref_i or negedge rst_por_n_i) begin
+    if (!rst_por_n_i) begin
+      sent <= RESET_CODE;
+    end else if (start_r) begin
+      sent <= code_r;
+    end
+  end
+
+  logic within_clamp;
+  logic toward_clamp;
+  assign within_clamp = code_r >= min_at_take && code_r <= max_at_take;
+  assign toward_clamp = (sent < min_at_take && code_r >= sent) ||
+      (sent > max_at_take && code_r <= sent);
+
+  // slew against the last code sent, clamp unless the slew still holds the
+  // code on its way into the clamp
   a_slew :
   assert property (@(posedge clk_ref_i) disable iff (!rst_por_n_i) start_r |-> distance(
-      code_r, last_r
+      code_r, sent
   ) <= {1'b0, slew_at_take});
 
   a_clamp :
   assert property (@(posedge clk_ref_i) disable iff (!rst_por_n_i)
-    start_r |-> (code_r >= min_at_take && code_r <= max_at_take)
-             || distance(
-      code_r, last_r
-  ) == {1'b0, slew_at_take});
+    start_r |-> within_clamp || (toward_clamp && distance(
+      code_r, sent
+  ) == {1'b0, slew_at_take}));
+
+  a_last_is_sent :
+  assert property (@(posedge clk_ref_i) disable iff (!rst_por_n_i) last_r == sent);
 
   // sixteen sclk periods, divider and mode held for the frame
   a_sixteen_periods :
@@ -131,7 +152,9 @@ module vp_osc_checker (
 
 endmodule
 
-bind vp_osc_spi vp_osc_spi_checker u_vp_osc_spi_checker (
+bind vp_osc_spi vp_osc_spi_checker #(
+    .RESET_CODE(RESET_CODE)
+) u_vp_osc_spi_checker (
     .clk_ref_i  (clk_ref_i),
     .rst_por_n_i(rst_por_n_i),
     .ref_up_i   (ref_up_i),
