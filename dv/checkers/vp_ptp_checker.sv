@@ -98,7 +98,11 @@ module vp_ptp_slave_checker (
     input logic        want_slot,
     input logic [ 1:0] slot_clear,
     input logic [ 1:0] slot_fill,
-    input logic [ 1:0] slot_t3
+    input logic [ 1:0] slot_t3,
+    input logic [ 1:0] complete,
+    input logic        rec_valid_o,
+    input logic        rec_ready_i,
+    input logic [15:0] rec_seq_o
 );
 
   default clocking cb @(posedge clk_ref_i);
@@ -190,6 +194,64 @@ module vp_ptp_slave_checker (
   assert property (ev_release && seq_valid |-> seq_distance != 16'd0 && !seq_distance[15])
   else $error("release out of sequenceId order");
 
+  // the record shown is the one released
+  a_record_seq :
+  assert property (ev_release |=> rec_valid_o && rec_seq_o == $past(rel_seq))
+  else $error("record does not carry the released sequenceId");
+
+  // One release per accepted Sync of a sequenceId. The set holds the releases
+  // up to the previous cycle and changes between the edges, so that the check
+  // never sees its own release.
+  bit          released_ids[int];
+  logic        release_last;
+  logic [15:0] release_seq_last;
+  logic        sync_last;
+  logic [15:0] sync_seq_last;
+  always_ff @(posedge clk_ref_i) begin
+    release_last     <= rst_ref_n_i && ev_release;
+    release_seq_last <= rel_seq;
+    sync_last        <= rst_ref_n_i && (cmt_sync || cmt_restart);
+    sync_seq_last    <= frm_seq_i;
+  end
+
+  always @(negedge clk_ref_i) begin
+    if (!rst_ref_n_i) begin
+      released_ids.delete();
+    end else begin
+      if (sync_last) released_ids.delete(int'(sync_seq_last));
+      if (release_last) released_ids[int'(release_seq_last)] = 1'b1;
+    end
+  end
+
+  a_release_once :
+  assert property (ev_release |-> !released_ids.exists(int'(rel_seq)))
+  else $error("exchange released twice");
+
+  // A complete slot is released or discarded within six cycles in which the
+  // record output is free, with receive commits at least eight cycles apart.
+  logic [3:0] complete_age[2];
+  logic [3:0] commit_gap;
+  always_ff @(posedge clk_ref_i or negedge rst_ref_n_i) begin
+    if (!rst_ref_n_i) begin
+      complete_age[0] <= '0;
+      complete_age[1] <= '0;
+      commit_gap      <= 4'd8;
+    end else begin
+      commit_gap <= frm_done_i ? 4'd1 : (commit_gap == 4'd8 ? commit_gap : commit_gap + 1'b1);
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!complete[slot] || (frm_done_i && commit_gap != 4'd8)) begin
+          complete_age[slot] <= '0;
+        end else if ((!rec_valid_o || rec_ready_i) && complete_age[slot] != 4'hF) begin
+          complete_age[slot] <= complete_age[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_release_bound :
+  assert property (complete_age[0] < 4'd6 && complete_age[1] < 4'd6)
+  else $error("complete exchange neither released nor discarded within six cycles");
+
 endmodule
 
 module vp_ptp_master_checker (
@@ -240,7 +302,11 @@ bind vp_ptp_slave vp_ptp_slave_checker u_slave_checker (
     .want_slot    (want_slot),
     .slot_clear   (slot_clear),
     .slot_fill    (slot_fill),
-    .slot_t3      (slot_t3)
+    .slot_t3      (slot_t3),
+    .complete     (complete),
+    .rec_valid_o  (rec_valid_o),
+    .rec_ready_i  (rec_ready_i),
+    .rec_seq_o    (rec_seq_o)
 );
 
 bind vp_ptp_master vp_ptp_master_checker u_master_checker (
