@@ -1,9 +1,12 @@
 module vp_afifo_checker #(
-    parameter int PTR_W = 5
+    parameter int PTR_W  = 5,
+    parameter int DATA_W = 8
 ) (
-    input logic             wr_clk_i,
-    input logic             wr_rst_n_i,
-    input logic             wr_push,
+    input logic              wr_clk_i,
+    input logic              wr_rst_n_i,
+    input logic              wr_push,
+    input logic [DATA_W-1:0] wr_data_i,
+    input logic [DATA_W-1:0] rd_data_o,
     input logic             wr_full_o,
     input logic             wr_active,
     input logic [PTR_W-1:0] wr_bin_r,
@@ -53,14 +56,54 @@ module vp_afifo_checker #(
   assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n_i)
       rd_valid_o && !rd_ready_i ##1 rd_active |-> rd_valid_o);
 
+  // Words accepted in this session and not yet delivered, in order. A flush
+  // of the write side ends the session, and a read side flush always brings
+  // one on the write side before the read side comes up again.
+  logic [DATA_W-1:0] shadow[$];
+  int unsigned ram_held;
+  assign ram_held = shadow.size() - rd_valid_o;
+
+  always @(posedge wr_clk_i or negedge wr_rst_n_i) begin
+    if (!wr_rst_n_i || !wr_active) begin
+      shadow.delete();
+    end else if (wr_push) begin
+      shadow.push_back(wr_data_i);
+    end
+  end
+
+  always @(posedge rd_clk_i) begin
+    if (rd_rst_n_i && rd_valid_o && rd_ready_i && shadow.size() != 0) begin
+      void'(shadow.pop_front());
+    end
+  end
+
+  // nothing lost, duplicated or reordered
+  a_order :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n_i || !wr_rst_n_i || !wr_active)
+      rd_valid_o && rd_ready_i |-> shadow.size() != 0 && rd_data_o == shadow[0]);
+
+  // a write goes only into a free entry, and only while active
+  a_write_free_entry :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n_i || !rd_rst_n_i || !rd_active)
+      wr_push |-> ram_held < int'(DEPTH));
+
+  a_write_active :
+  assert property (@(posedge wr_clk_i) wr_push |-> wr_rst_n_i && wr_active);
+
+  a_valid_active :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n_i) !rd_active |-> !rd_valid_o);
+
 endmodule
 
 bind vp_afifo vp_afifo_checker #(
-    .PTR_W(PTR_W)
+    .PTR_W (PTR_W),
+    .DATA_W(DATA_W)
 ) u_vp_afifo_checker (
     .wr_clk_i  (wr_clk_i),
     .wr_rst_n_i(wr_rst_n_i),
     .wr_push   (wr_push),
+    .wr_data_i (wr_data_i),
+    .rd_data_o (rd_data_o),
     .wr_full_o (wr_full_o),
     .wr_active (wr_active),
     .wr_bin_r  (wr_bin_r),
