@@ -124,7 +124,8 @@ for entry in "${names[@]}"; do
 
   verdict=FAIL
   [ "$status" = PASS ] && [ "$rc" = 0 ] && verdict=PASS
-  if [ "$verdict" = FAIL ] && [ -f "$known" ] && grep -qx "$proof:$task" "$known"; then
+  # only a counterexample counts as the known failure, never an error
+  if [ "$status" = FAIL ] && [ -f "$known" ] && grep -qx "$proof:$task" "$known"; then
     verdict=XFAIL
   fi
 

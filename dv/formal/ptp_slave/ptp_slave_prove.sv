@@ -184,10 +184,9 @@ module ptp_slave_prove (
   end
 
   // The master never sends a Sync id again while the slave still holds a slot
-  // for it, as the exchange models assume (Follow_Up and Delay_Resp timeouts
-  // within one Sync interval).
-  // For the same reason a slot never lives through a wrap of the Delay_Req
-  // ids.
+  // for it, and no slot lives through a wrap of the Delay_Req ids. Both
+  // follow from Follow_Up and Delay_Resp timeouts within one Sync interval,
+  // as the exchange models assume.
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
       assume (!(frm_done_i && frm_type_i == MSG_SYNC && u_dut.busy_r[slot] &&
@@ -250,7 +249,6 @@ module ptp_slave_prove (
   logic [ 7:0] link_at_release;
   logic [ 7:0] peer_at_release;
   logic        tlv_at_release;
-  logic        forget_at_release;
 
   // the Sync whose slot sent a chosen Delay_Req, for one free Delay_Req id
   logic [15:0] watch_dreq;
@@ -277,25 +275,23 @@ module ptp_slave_prove (
 
   always_ff @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
-      released          <= 1'b0;
-      step_at_release   <= '0;
-      link_at_release   <= '0;
-      peer_at_release   <= '0;
-      tlv_at_release    <= 1'b0;
-      forget_at_release <= 1'b0;
-      pair_valid        <= 1'b0;
-      pair_sync         <= '0;
-      watch_released    <= 1'b0;
-      order_valid       <= 1'b0;
-      order_last        <= '0;
-      release_seq_last  <= '0;
+      released         <= 1'b0;
+      step_at_release  <= '0;
+      link_at_release  <= '0;
+      peer_at_release  <= '0;
+      tlv_at_release   <= 1'b0;
+      pair_valid       <= 1'b0;
+      pair_sync        <= '0;
+      watch_released   <= 1'b0;
+      order_valid      <= 1'b0;
+      order_last       <= '0;
+      release_seq_last <= '0;
     end else begin
-      released          <= evt_o[EVT_RELEASE];
-      step_at_release   <= tod_step_epoch_i;
-      link_at_release   <= link_epoch_i;
-      peer_at_release   <= peer_epoch_o;
-      tlv_at_release    <= tlv_valid_o;
-      forget_at_release <= forget;
+      released        <= evt_o[EVT_RELEASE];
+      step_at_release <= tod_step_epoch_i;
+      link_at_release <= link_epoch_i;
+      peer_at_release <= peer_epoch_o;
+      tlv_at_release  <= tlv_valid_o;
 
       if (dreq_start_i && dreq_count == watch_dreq) begin
         pair_valid <= 1'b1;
