@@ -99,6 +99,113 @@ step, the servo consumes only complete and in-sequence exchanges, and every
 DAC code respects the clamp and the per-update slew. Each unit also has its own
 bound checker in ``dv/checkers``.
 
+Formal proofs
+-------------
+
+``make formal`` runs   SymbiYosys on the proofs in ``dv/formal``. Each proof is
+a wrapper that instantiates the real RTL module, at a small size where the
+module has parameters, constrains its inputs only as the specification allows
+and states the properties as immediate assertions on ghost state beside the
+design. The same properties stand as concurrent assertions in the bound
+checker of the module, so every simulation run that binds the checker checks
+them too. Every proof also has a cover task that must reach its cover points,
+so that a proof cannot pass because its assumptions leave nothing to check.
+
+=======================  ===========================================================  ================  ================
+Proof                    Property                                                     Engine            Reach
+=======================  ===========================================================  ================  ================
+``afifo:bmc``            vp_afifo with 1-bit words and two entries, from the state    smtbmc bitwuzla   depth 30
+                         right after the reset handshake: a freely chosen written
+                         word leaves at its own position with its own data, so
+                         nothing is lost, duplicated or reordered, a word is read
+                         only after it was written, a write goes only into a free
+                         entry, and nothing is written or read on a side that is
+                         in reset or flushed
+``afifo:startup``        the same from reset                                          abc bmc3          depth 32
+``afifo:clock_stop``     the same with the write clock free to stop                   abc pdr           unbounded, fails
+``hold_xfer:prove``      vp_hold_xfer: one delivery per accepted request, no request  abc pdr           unbounded
+                         while one is crossing, the delivered word is the requested
+                         one and the held word does not change while it crosses
+``gray_sync:prove``      vp_gray_sync: the source Gray count changes by at most one   abc pdr           unbounded
+                         bit per source cycle, a clear returns it to zero, and it is
+                         always the Gray code of the binary count
+``ptp_slave:prove``      exchange assembler: a record holds t1 and t2 of its          smtbmc bitwuzla   unbounded, k = 6
+                         sequenceId and t3 and t4 of the Delay_Req that its slot
+                         sent, t2 and t3 carry the current step and link epochs, t1
+                         and t4 the master epoch of the stored TLV, neither t2 nor
+                         t4 is coarse, a sequenceId is released at most once per
+                         accepted Sync, and each release is newer than the last
+                         release still held
+``ptp_slave:progress``   a complete slot is released or discarded within 6 cycles     smtbmc bitwuzla   unbounded, k = 10
+``osc:prove``            vp_osc: every code loaded into either shifter is within      smtbmc bitwuzla   unbounded, k = 4
+                         SLEW of the last code sent and within the clamp, unless the
+                         slew still holds it on its way into the clamp, and the last
+                         code output is the last code sent
+``tod:prove``            vp_tod: the time advances by the increment of the trim two   smtbmc bitwuzla   unbounded, k = 3
+                         cycles back, and otherwise changes only to exactly the
+                         oldest waiting step or set, with ``tod_stepped_o``,
+                         ``srv_step_ack_o`` and the epoch in step with it
+=======================  ===========================================================  ================  ================
+
+The make target of every row is ``make formal``. A k-induction proof that
+also holds for depth k is unbounded. The assembler and time-of-day proofs carry
+helper assertions that tie the ghost state to the design state, which the
+induction needs. The request and transmit-stamp pairing of the assembler is
+taken from the slot that the design chose for the Delay_Req, so that part of
+the record check trusts the design's slot choice.
+
+The inputs are constrained as follows.
+
+=======================  ===================================================================
+Proof                    Assumptions
+=======================  ===================================================================
+``afifo``                both sides start in reset (``startup``) or right after the
+                         handshake (``bmc``), the writer honours ``wr_full_o``, and
+                         neither clock has three rising edges between two of the other
+                         (both clocks run at 62.5 MHz)
+``hold_xfer:prove``      both sides start in reset, clocks and resets otherwise free
+``gray_sync:prove``      source events at least two source cycles apart
+``ptp_slave``            receive commits at least 2 cycles apart (8 for ``progress``),
+                         a frame result is good only while the engine is enabled, a
+                         Delay_Req is chosen only while requested with ids counting up,
+                         its transmit stamp arrives after it and before the next one,
+                         the master never repeats a Sync id while a slot holds it and no
+                         slot lives through a wrap of the Delay_Req ids (the timeouts of
+                         the exchange models), and for ``progress`` ``rec_ready_i`` high
+``osc:prove``            power-on reset first, MIN never above MAX
+``tod:prove``            reset first
+=======================  ===================================================================
+
+In the assembler proof the stamps, timestamps and transmit stamps carry their
+own sequenceId, epochs and coarse flag in low bits that the assembler only
+stores, so the released record shows where each part came from.
+
+The FIFO proofs are bounded because neither engine closes them in the time
+limit. abc pdr did not converge within five minutes on the two-clock model,
+also with resets only at the start, and k-induction needs invariants over every
+synchronizer stage that are not written. Depths are counted in solver steps,
+in which each clock edge takes at least two steps. ``afifo:bmc`` starts in the
+state that the reset handshake leaves, with both sides up and the FIFO empty,
+so that its depth is spent on traffic and on later resets. Its cover task
+reaches a tracked word read back at step 11, a full FIFO at step 16, and words
+read after a new handshake that follows a write side reset at step 26 and a
+read side reset at step 29. ``afifo:startup`` covers the handshake after the
+power-up reset and the first words.
+
+``afifo:clock_stop`` is listed in ``dv/formal/known_failures`` and reported as
+XFAIL. When the write clock stops while both sides are up, the read side is
+reset and comes up again, and the write clock then resumes with a write in its
+first cycle, the write side still takes the old read side as up and accepts
+the word. The read side becomes ready while that write pointer is still in its
+synchronizer, reads the word, and then sees the flushed write pointer behind
+its own, so it reads a full FIFO of words that were never written.
+
+Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (240 by default), two at a
+time (``VP_FORMAL_JOBS``), in ``build/formal/PROOF/TASK``. The target prints
+one line per task and fails when a task fails, is undecided, times out, ends
+with an error or leaves no status file, unless it is listed as a known
+failure.
+
 Mutants
 -------
 
