@@ -102,7 +102,7 @@ bound checker in ``dv/checkers``.
 Formal proofs
 -------------
 
-``make formal`` runs   SymbiYosys on the proofs in ``dv/formal``. Each proof is
+``make formal`` runs SymbiYosys on the proofs in ``dv/formal``. Each proof is
 a wrapper that instantiates the real RTL module, at a small size where the
 module has parameters, constrains its inputs only as the specification allows
 and states the properties as immediate assertions on ghost state beside the
@@ -147,8 +147,8 @@ Proof                    Property                                               
                          ``srv_step_ack_o`` and the epoch in step with it
 =======================  ===========================================================  ================  ================
 
-The make target of every row is ``make formal``. A k-induction proof that
-also holds for depth k is unbounded. The assembler and time-of-day proofs carry
+The make target of every row is ``make formal``. A proof by k-induction, with
+the k given under Reach, holds at every depth. The assembler and time-of-day proofs carry
 helper assertions that tie the ghost state to the design state, which the
 induction needs. The request and transmit-stamp pairing of the assembler is
 taken from the slot that the design chose for the Delay_Req, so that part of
@@ -189,8 +189,8 @@ state that the reset handshake leaves, with both sides up and the FIFO empty,
 so that its depth is spent on traffic and on later resets. Its cover task
 reaches a tracked word read back at step 11, a full FIFO at step 16, and words
 read after a new handshake that follows a write side reset at step 26 and a
-read side reset at step 29. ``afifo:startup`` covers the handshake after the
-power-up reset and the first words.
+read side reset at step 29. ``afifo:startup`` checks the same properties
+through the handshake after the power-up reset.
 
 ``afifo:clock_stop`` is listed in ``dv/formal/known_failures`` and reported as
 XFAIL. When the write clock stops while both sides are up, the read side is
