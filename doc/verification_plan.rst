@@ -114,14 +114,16 @@ so that a proof cannot pass because its assumptions leave nothing to check.
 =======================  ===========================================================  ================  ================
 Proof                    Property                                                     Engine            Reach
 =======================  ===========================================================  ================  ================
-``afifo:bmc``            vp_afifo with 1-bit words and two entries, from the state    smtbmc bitwuzla   depth 30
-                         right after the reset handshake: a freely chosen written
-                         word leaves at its own position with its own data, so
-                         nothing is lost, duplicated or reordered, a word is read
-                         only after it was written, a write goes only into a free
-                         entry, and nothing is written or read on a side that is
-                         in reset or flushed
-``afifo:startup``        the same from reset                                          abc bmc3          depth 32
+``afifo:prove``          vp_afifo with 1-bit words and four entries, from the state   smtbmc bitwuzla   unbounded, k = 6
+                         right after the reset handshake and with no later reset:
+                         a freely chosen written word leaves at its own position
+                         with its own data, so nothing is lost, duplicated or
+                         reordered, a word is read only after it was written, and
+                         a write goes only into a free entry
+``afifo:bmc``            the same with two entries and resets of either side at any   smtbmc bitwuzla   depth 30
+                         time, and nothing is written or read on a side that is in
+                         reset or flushed
+``afifo:startup``        the same as ``afifo:bmc`` from the power-up reset             abc bmc3          depth 32
 ``afifo:clock_stop``     the same with the write clock free to stop                   abc pdr           unbounded, fails
 ``hold_xfer:prove``      vp_hold_xfer: one delivery per accepted request, no request  abc pdr           unbounded
                          while one is crossing, the delivered word is the requested
@@ -148,9 +150,9 @@ Proof                    Property                                               
 =======================  ===========================================================  ================  ================
 
 The make target of every row is ``make formal``. A proof by k-induction, with
-the k given under Reach, holds at every depth. The assembler and time-of-day proofs carry
-helper assertions that tie the ghost state to the design state, which the
-induction needs. The request and transmit-stamp pairing of the assembler is
+the k given under Reach, holds at every depth. The FIFO, assembler and
+time-of-day proofs carry helper assertions that tie the ghost state to the
+design state, which the induction needs. The request and transmit-stamp pairing of the assembler is
 taken from the slot that the design chose for the Delay_Req, so that part of
 the record check trusts the design's slot choice.
 
@@ -160,7 +162,8 @@ The inputs are constrained as follows.
 Proof                    Assumptions
 =======================  ===================================================================
 ``afifo``                both sides start in reset (``startup``) or right after the
-                         handshake (``bmc``), the writer honours ``wr_full_o``, and
+                         handshake (``prove``, ``bmc``), no reset follows it in
+                         ``prove``, the writer honours ``wr_full_o``, and
                          neither clock has three rising edges between two of the other
                          (both clocks run at 62.5 MHz)
 ``hold_xfer:prove``      both sides start in reset, clocks and resets otherwise free
@@ -180,17 +183,18 @@ In the assembler proof the stamps, timestamps and transmit stamps carry their
 own sequenceId, epochs and coarse flag in low bits that the assembler only
 stores, so the released record shows where each part came from.
 
-The FIFO proofs are bounded because neither engine closes them in the time
-limit. abc pdr did not converge within five minutes on the two-clock model,
-also with resets only at the start, and k-induction needs invariants over every
-synchronizer stage that are not written. Depths are counted in solver steps,
-in which each clock edge takes at least two steps. ``afifo:bmc`` starts in the
-state that the reset handshake leaves, with both sides up and the FIFO empty,
-so that its depth is spent on traffic and on later resets. Its cover task
-reaches a tracked word read back at step 11, a full FIFO at step 16, and words
-read after a new handshake that follows a write side reset at step 26 and a
-read side reset at step 29. ``afifo:startup`` checks the same properties
-through the handshake after the power-up reset.
+Resets make the FIFO proofs bounded. abc pdr did not converge within five
+minutes on the two-clock model, and the helper assertions that close
+``afifo:prove`` hold only after the handshake, so a reset of either side is
+checked by ``afifo:bmc`` and ``afifo:startup`` alone. Depths are counted in
+solver steps, in which each clock edge takes at least two steps.
+``afifo:bmc`` starts in the state that the reset handshake leaves, with both
+sides up and the FIFO empty, so that its depth is spent on traffic and on
+later resets. Its cover task reaches a tracked word read back at step 11, a
+full FIFO at step 16, and words read after a new handshake that follows a
+write side reset at step 26 and a read side reset at step 29.
+``afifo:startup`` checks the same properties through the handshake after the
+power-up reset.
 
 ``afifo:clock_stop`` is listed in ``dv/formal/known_failures`` and reported as
 XFAIL. When the write clock stops while both sides are up, the read side is

@@ -1,4 +1,6 @@
-module afifo_prove (
+module afifo_prove #(
+    parameter int ADDR_W = 1
+) (
     input logic wr_clk_i,
     input logic wr_rst_n_i,
     input logic wr_clear_i,
@@ -12,7 +14,6 @@ module afifo_prove (
 );
 
   localparam int DATA_W = 1;
-  localparam int ADDR_W = 1;
   localparam int COUNT_W = ADDR_W + 2;
   localparam logic [COUNT_W-1:0] DEPTH = 1 << ADDR_W;
 
@@ -84,6 +85,11 @@ module afifo_prove (
     assume (wr_ticks <= 2'd2);
     assume (rd_ticks <= 2'd2);
   end
+`endif
+
+`ifdef NO_RESET
+  // no reset after the handshake
+  always_comb assume (wr_rst_n_i && rd_rst_n_i);
 `endif
 
   // the writer honours the full flag
@@ -225,6 +231,74 @@ module afifo_prove (
       assert (!rd_valid_o);
     end
   end
+
+
+`ifdef INDUCTION_HELPERS
+  // Steady state after the handshake. Each synchronizer stage holds a pointer
+  // no later than the stage before it and no earlier than the pointer it
+  // trails, the counts match the pointers and the tracked word sits in the
+  // entry of its position until it is read.
+  function automatic logic [ADDR_W:0] from_gray(input logic [ADDR_W:0] gray);
+    logic [ADDR_W:0] value;
+    value[ADDR_W] = gray[ADDR_W];
+    for (int i = ADDR_W - 1; i >= 0; i--) value[i] = value[i+1] ^ gray[i];
+    return value;
+  endfunction
+
+  function automatic logic [ADDR_W:0] ahead(input logic [ADDR_W:0] later,
+                                            input logic [ADDR_W:0] earlier);
+    return later - earlier;
+  endfunction
+
+  logic [ADDR_W:0] wr_bin;
+  logic [ADDR_W:0] rd_bin;
+  logic [ADDR_W:0] rd_sees_meta;
+  logic [ADDR_W:0] rd_sees_out;
+  logic [ADDR_W:0] rd_sees;
+  logic [ADDR_W:0] wr_sees_meta;
+  logic [ADDR_W:0] wr_sees_out;
+  logic [ADDR_W:0] wr_sees;
+  logic [ADDR_W:0] in_ram;
+  assign wr_bin       = u_dut.wr_bin_r;
+  assign rd_bin       = u_dut.rd_bin_r;
+  assign rd_sees_meta = from_gray(u_dut.u_rd_ptr_sync.sync_meta_r);
+  assign rd_sees_out  = from_gray(u_dut.u_rd_ptr_sync.sync_out_r);
+  assign rd_sees      = from_gray(u_dut.rd_peer_gray_r);
+  assign wr_sees_meta = from_gray(u_dut.u_wr_ptr_sync.sync_meta_r);
+  assign wr_sees_out  = from_gray(u_dut.u_wr_ptr_sync.sync_out_r);
+  assign wr_sees      = from_gray(u_dut.wr_peer_gray_r);
+  assign in_ram       = ahead(wr_bin, rd_bin);
+
+  always_comb begin
+    assert (u_dut.wr_ready_r && u_dut.rd_ready_r && wr_active_o && rd_active_o);
+    assert (u_dut.wr_settle_r == 3'd7 && u_dut.rd_settle_r == 3'd7);
+    assert (u_dut.u_wr_ready_sync.sync_meta_r && u_dut.u_wr_ready_sync.sync_out_r);
+    assert (u_dut.u_wr_echo_sync.sync_meta_r && u_dut.u_wr_echo_sync.sync_out_r);
+    assert (u_dut.u_rd_ready_sync.sync_meta_r && u_dut.u_rd_ready_sync.sync_out_r);
+    assert (u_dut.u_rd_echo_sync.sync_meta_r && u_dut.u_rd_echo_sync.sync_out_r);
+    assert (u_dut.wr_gray_r == (wr_bin ^ (wr_bin >> 1)));
+    assert (u_dut.rd_gray_r == (rd_bin ^ (rd_bin >> 1)));
+    assert (in_ram <= DEPTH[ADDR_W:0]);
+    assert (ahead(wr_bin, rd_sees_meta) <= ahead(wr_bin, rd_sees_out));
+    assert (ahead(wr_bin, rd_sees_out) <= ahead(wr_bin, rd_sees));
+    assert (ahead(wr_bin, rd_sees) <= in_ram);
+    assert (ahead(rd_bin, wr_sees_meta) <= ahead(rd_bin, wr_sees_out));
+    assert (ahead(rd_bin, wr_sees_out) <= ahead(rd_bin, wr_sees));
+    assert (ahead(rd_bin, wr_sees) <= ahead(wr_bin, wr_sees));
+    assert (ahead(wr_bin, wr_sees) <= DEPTH[ADDR_W:0]);
+    assert (wr_count[ADDR_W:0] == wr_bin);
+    assert (held == {1'b0, in_ram} + u_dut.rd_out_valid_r);
+    assert (!wr_flushed && !rd_flushed);
+    if (track_valid && !track_read) begin
+      assert (track_position - rd_count < held);
+      if (rd_valid_o && track_position == rd_count) begin
+        assert (rd_data_o == track_data);
+      end else begin
+        assert (u_dut.u_ram.mem_r[track_position[ADDR_W-1:0]] == track_data);
+      end
+    end
+  end
+`endif
 
   // reachability, also after a reset of either side
   logic wr_reset_seen = 1'b0;
