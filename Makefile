@@ -16,7 +16,7 @@ MODEL_SRCS := $(filter-out dv/model/vp_model_dpi.c,$(wildcard dv/model/vp_model*
 
 all: ci
 
-ci: lint elab mutants test
+ci: lint elab mutants test coverage
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -37,8 +37,17 @@ model-test:
 	cc -O2 -std=c11 -Wall -Werror $(MODEL_SRCS) -lz -lm -o build/model/test_model
 	build/model/test_model
 
+# every bench is built with coverage on, so coverage only merges and checks
+# the data that test leaves
 test: model-test
-	dv/run_all $(BENCHES)
+	VP_COVERAGE=1 dv/run_all $(BENCHES)
+
+ifneq ($(filter test ci all,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all),)
+coverage: | test
+endif
+
+coverage:
+	bash dv/coverage/run.sh $(BENCHES)
 
 test-long:
 	VP_RUN_TIMEOUT=1800 dv/run_all $(LONG_BENCHES)
@@ -52,7 +61,7 @@ mutants:
 synth:
 	bash syn/run_synth.sh
 
-coverage formal pnr:
+formal pnr:
 	@echo "make $@: not built yet (see the known issues in README.md)"; exit 1
 
 clean:
