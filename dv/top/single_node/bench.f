@@ -13,6 +13,15 @@ dv/checkers/vp_cal_checker.sv
 dv/checkers/vp_servo_checker.sv
 dv/checkers/vp_osc_checker.sv
 dv/checkers/vp_invariant_checker.sv
+dv/checkers/vp_mac_cover.sv
+dv/checkers/vp_ptp_cover.sv
+dv/checkers/vp_tod_cover.sv
+dv/checkers/vp_dmtd_cover.sv
+dv/checkers/vp_cal_cover.sv
+dv/checkers/vp_servo_cover.sv
+dv/checkers/vp_osc_cover.sv
+dv/checkers/vp_csr_cover.sv
+dv/checkers/vp_top_cover.sv
 dv/plant/vp_spi_dac.sv
 dv/model/vp_model_dpi.c
 dv/model/vp_model_codec.c

@@ -5,6 +5,7 @@ rtl/vp_cal_median.v
 rtl/vp_cal_mul.v
 rtl/vp_cal.v
 dv/checkers/vp_cal_checker.sv
+dv/checkers/vp_cal_cover.sv
 dv/units/cal/tb_cal.sv
 dv/model/vp_model_crc.c
 dv/model/vp_model_time.c

@@ -10,5 +10,6 @@ rtl/vp_dmtd_avg.v
 rtl/vp_dmtd.v
 dv/checkers/vp_hold_xfer_checker.sv
 dv/checkers/vp_dmtd_checker.sv
+dv/checkers/vp_dmtd_cover.sv
 dv/units/dmtd/tb_dmtd_dut.sv
 dv/units/dmtd/tb_dmtd.sv

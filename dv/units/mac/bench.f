@@ -14,5 +14,6 @@ rtl/vp_mac.v
 dv/checkers/vp_afifo_checker.sv
 dv/checkers/vp_gray_sync_checker.sv
 dv/checkers/vp_mac_checker.sv
+dv/checkers/vp_mac_cover.sv
 dv/units/mac/tb_mac.sv
 dv/units/mac/tb_mac_crc.c

@@ -8,6 +8,7 @@ rtl/vp_ptp_master.v
 rtl/vp_ptp_slave.v
 rtl/vp_ptp.v
 dv/checkers/vp_ptp_checker.sv
+dv/checkers/vp_ptp_cover.sv
 dv/units/ptp/tb_ptp.sv
 dv/model/vp_model_dpi.c
 dv/model/vp_model_codec.c

@@ -7,6 +7,7 @@ rtl/vp_servo_step.v
 rtl/vp_servo_ext.v
 rtl/vp_servo_fsm.v
 rtl/vp_servo.v
+dv/checkers/vp_servo_cover.sv
 dv/units/servo/tb_servo.sv
 dv/model/vp_model_crc.c
 dv/model/vp_model_time.c
