@@ -32,7 +32,7 @@
     longint n;
     @(negedge clk_ref);
     n = ref_index($time);
-    offset_truth = ts_units(tod_hist[n%HIST]) - m.master_units(REF_FIRST_PS + n * REF_PERIOD_PS);
+    offset_truth = ts_units(tod_at(n)) - m.master_units(REF_FIRST_PS + n * REF_PERIOD_PS);
   endtask
 
   task automatic bring_up();

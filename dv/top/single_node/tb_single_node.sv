@@ -306,6 +306,13 @@ module tb_single_node;
   logic   [93:0] tod_last;
   bit            tod_last_valid = 1'b0;
 
+  // Readers at a negedge take the current cycle from the top directly,
+  // because the history entry of that cycle is written at the same negedge.
+  function automatic logic [93:0] tod_at(input longint n);
+    if (n == ref_index($time)) return {u_top.tod_sec, u_top.tod_ns, u_top.tod_frac};
+    return tod_hist[n%HIST];
+  endfunction
+
   always @(negedge clk_ref) begin
     longint        n;
     logic   [93:0] now;
@@ -336,7 +343,7 @@ module tb_single_node;
   function automatic wide_t slave_units(input longint t_ps);
     longint n;
     n = ref_index(t_ps);
-    return ts_units(tod_hist[n%HIST]) + ps_units(t_ps - (REF_FIRST_PS + n * REF_PERIOD_PS));
+    return ts_units(tod_at(n)) + ps_units(t_ps - (REF_FIRST_PS + n * REF_PERIOD_PS));
   endfunction
 
   // the testbench master, and slave minus master time, the same at every instant
@@ -512,7 +519,7 @@ module tb_single_node;
       if (tx_en == 2'b11 && tx_data == 16'hD555 && !tx_sfd_seen && tx_line.size() == 6) begin
         tx_sfd_seen  = 1'b1;
         tx_sfd_ps    = ($time - REF_PERIOD_PS / 2);
-        tx_sfd_truth = units_ts(ts_units(tod_hist[ref_index(tx_sfd_ps)%HIST]) + 16 * UNITS_PER_NS);
+        tx_sfd_truth = units_ts(ts_units(tod_at(ref_index(tx_sfd_ps))) + 16 * UNITS_PER_NS);
       end
       if (tx_en[0]) tx_line.push_back(tx_data[7:0]);
       if (tx_en[1]) tx_line.push_back(tx_data[15:8]);
