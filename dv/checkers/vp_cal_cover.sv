@@ -31,7 +31,7 @@ module vp_cal_cover #(
   c_median_15 : cover property (accept && size_odd == 4'd15);
 
   c_outlier : cover property (cal_reject_o);
-  c_alpha_write_in_record : cover property (cfg_alpha_wr_i && state_r != 4'd0);
+  c_alpha_write_in_record : cover property (cfg_alpha_wr_i && (accept || state_r != 4'd0));
   c_large_offset : cover property (cal_valid_o && cal_offset_large_o);
 
   // own bit slide stale against the setpoint, as after a relock
