@@ -769,6 +769,12 @@ module tb_cal;
       test_median(7, 60);
       test_median(15, 120);
     end
+    if (test == "median_sizes") begin
+      test_median(5, 40);
+      test_median(9, 80);
+      test_median(11, 90);
+      test_median(13, 100);
+    end
     if (test == "alpha" || test == "all") test_alpha();
     if (test == "slide" || test == "all") test_slide();
     if (test == "setpoint" || test == "all") test_setpoint_edges();
