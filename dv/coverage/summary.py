@@ -168,7 +168,8 @@ def main():
     for point in points:
         file_name = point["f"]
         if point["t"] == "user":
-            module = point.get("page", "").partition("/")[2]
+            # a parameterized checker module's name carries a __ suffix
+            module = point.get("page", "").partition("/")[2].split("__")[0]
             users[(file_name, f"{module}.{point['o']}")] += point["count"]
             continue
         if point["t"] == "covergroup":
