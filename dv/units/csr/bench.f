@@ -5,5 +5,6 @@ rtl/vp_csr_count.v
 rtl/vp_csr.v
 rtl/vp_csr_read.v
 dv/checkers/vp_csr_checker.sv
+dv/checkers/vp_csr_cover.sv
 dv/units/csr/tb_csr.sv
 dv/units/csr/tb_csr_regs.c
