@@ -12,7 +12,7 @@ LONG_BENCHES := dv/top/two_node_n14/
 BENCHES    ?= $(filter-out $(LONG_BENCHES),$(sort $(dir $(wildcard dv/units/*/runs dv/top/*/runs))))
 MODEL_SRCS := $(filter-out dv/model/vp_model_dpi.c,$(wildcard dv/model/vp_model*.c)) dv/model/test_model.c
 
-.PHONY: all ci lint test test-long elab model synth coverage formal mutants pnr clean model-test
+.PHONY: all ci lint test test-long elab model synth coverage formal mutants pnr pnr-report netlist clean model-test
 
 all: ci
 
@@ -52,8 +52,33 @@ mutants:
 synth:
 	bash syn/run_synth.sh
 
-coverage formal pnr:
+coverage formal:
 	@echo "make $@: not built yet (see the known issues in README.md)"; exit 1
+
+# pnr: layout of each unit on its own, from syn/config.mk and
+# syn/constraint.sdc, then the sign-off table of syn/pnr_report.sh. The full
+# design is about 133,000 cells, over the 40,000 up to which a block is laid
+# out whole, so it is synthesized and timed whole by make synth and laid out
+# unit by unit. UNITS picks some of the units. A unit whose flow stops
+# leaves no sign-off report, so the table at the end fails on it.
+UNITS ?= vp_mac vp_ptp vp_tod vp_dmtd vp_cal vp_servo vp_osc vp_csr
+PNR_RUNS := $(patsubst vp_%,build/pnr_%,$(UNITS))
+
+pnr: $(addprefix pnr-,$(UNITS))
+	bash syn/pnr_report.sh $(PNR_RUNS)
+
+pnr-report:
+	bash syn/pnr_report.sh $(PNR_RUNS)
+
+pnr-vp_%:
+	rm -rf build/pnr_$*
+	mkdir -p build/pnr_$*
+	echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo -modified)" > build/pnr_$*/commit
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C build/pnr_$* -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=vp_$* WORK_HOME=$(CURDIR)/build/pnr_$* \
+	  NUM_CORES=$$(nproc) > build/pnr_$*/flow.log 2>&1 || tail -n 20 build/pnr_$*/flow.log; \
+	echo $$(( $$(date +%s) - start )) > build/pnr_$*/elapsed
 
 clean:
 	rm -rf build

@@ -26,3 +26,6 @@ export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 export USE_FILL = 1
+
+# per clock and corner slack, size and routing state for pnr_report.sh
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr_signoff.tcl

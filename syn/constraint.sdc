@@ -10,18 +10,19 @@ if {[llength [get_ports -quiet clk_dmtd_i]]} {
   create_clock -name clk_dmtd -period $dmtd_period [get_ports clk_dmtd_i]
 }
 
-# The three clocks come from separate oscillators. Every crossing lands on
-# the first flop of a vp_sync2 or vp_rst_sync, a Gray-counter capture or a
-# DDMTD sampler, or is read from a holding register or the receive FIFO only
-# after a synchronized handshake, so no path between the clocks is timed.
-set clock_groups {}
-foreach clock [all_clocks] {
-  lappend clock_groups -group $clock
-}
-if {[llength $clock_groups] > 2} {
-  set_clock_groups -asynchronous {*}$clock_groups
+set full_design [expr {[current_design] eq "vp_top"}]
+
+proc pins_matching {pins pattern} {
+  set found {}
+  foreach pin $pins {
+    if {[string match $pattern [get_full_name $pin]]} {
+      lappend found $pin
+    }
+  }
+  return $found
 }
 
+# ports
 # Logic outside the core takes 30% of the period on each side. A neighbour
 # flop gives at least 0.5 ns to an input, and a receiving flop needs its hold
 # time plus 0.3 ns of skew between the two clock trees.
@@ -48,17 +49,27 @@ proc io_output {ports clock} {
   }
 }
 
-set reset_ports [get_ports -quiet {rst_por_n_i rst_ref_n_i rst_rx_n_i rst_dmtd_n_i}]
 set async_ports [get_ports -quiet {ext_10m_i ext_pps_i}]
 
 io_input [get_ports -quiet {pcs_rx_data_i pcs_rx_dv_i pcs_rx_er_i}] clk_rx
 io_input [get_ports -quiet {pcs_rx_sync_i pcs_rx_bitslide_i}] clk_rx
 io_input [get_ports -quiet apb_*_i] clk_ref
-io_input $reset_ports clk_ref
 io_input $async_ports clk_ref
 io_output [get_ports -quiet pcs_tx_*_o] clk_ref
 io_output [get_ports -quiet {dac_* pps_o irq_o}] clk_ref
 io_output [get_ports -quiet apb_*_o] clk_ref
+
+# In a run of one unit each reset input is the output of a vp_rst_sync in its
+# own domain, so recovery and removal are timed from it like any input. The
+# reset inputs of the full design are asynchronous (see below).
+set reset_ports [get_ports -quiet {rst_por_n_i rst_ref_n_i rst_rx_n_i rst_dmtd_n_i}]
+if {$full_design} {
+  io_input $reset_ports clk_ref
+} else {
+  io_input [get_ports -quiet {rst_ref_n_i rst_por_n_i}] clk_ref
+  io_input [get_ports -quiet rst_rx_n_i] clk_rx
+  io_input [get_ports -quiet rst_dmtd_n_i] clk_dmtd
+}
 
 # In a run of one unit, a port that stays inside vp_top gets the ref budget
 # for setup. Its hold check is left to the full design, where both ends of
@@ -75,27 +86,76 @@ foreach port [all_outputs] {
   }
 }
 
-# The reset inputs are asynchronous and reach only the clear pins of the
-# vp_rst_sync flops, which release the domain two cycles later.
-if {[llength $reset_ports]} {
-  set_false_path -from $reset_ports
+# clock crossings
+# The three clocks come from separate oscillators. Every crossing lands on a
+# vp_sync2 or vp_rst_sync, a Gray-count capture, a DDMTD sampler, or a holding
+# register, FIFO word or count payload that is read only after the count or
+# request that names it has crossed. Each path between two clocks gets one
+# period of the receiving clock as data path delay, and a minimum of zero in
+# place of a hold check against an unrelated edge. A vp_hold_xfer samples its
+# holding register two receiving cycles after the request toggles, so the
+# skew of at most one period between data and request leaves a period spare.
+foreach from_clock [all_clocks] {
+  foreach to_clock [all_clocks] {
+    if {$from_clock ne $to_clock} {
+      set_max_delay -ignore_clock_latency [get_property $to_clock period] \
+        -from $from_clock -to $to_clock
+      set_min_delay -ignore_clock_latency 0.0 -from $from_clock -to $to_clock
+    }
+  }
+}
+
+set data_pins [all_registers -data_pins]
+
+# A Gray pointer or count can step once per source cycle. Holding each bit to
+# half a period, with the minimum of zero above, keeps the skew between its
+# bits under one source period, so a capture sees the old or the new count.
+set gray_pins [concat \
+  [pins_matching $data_pins *u_wr_ptr_sync/sync_meta_r*/D] \
+  [pins_matching $data_pins *u_rd_ptr_sync/sync_meta_r*/D] \
+  [pins_matching $data_pins *u_link/u_level_sync/sync_meta_r*/D]]
+if {[llength $gray_pins]} {
+  set_max_delay -ignore_clock_latency [expr {0.5 * $clk_period}] -to $gray_pins
+}
+
+# The SFD count is captured on both ref edges, and the DDMTD phase picks the
+# capture at least 3.5 ns from the count change. Holding its bits to 2 ns
+# keeps that margin above the flop setup time.
+set sfd_pins [concat \
+  [pins_matching $data_pins *u_sfd_sync/u_rise_sync/sync_meta_r*/D] \
+  [pins_matching $data_pins *u_sfd_sync/fall_meta_r*/D]]
+if {[llength $sfd_pins]} {
+  set_max_delay -ignore_clock_latency 2.0 -to $sfd_pins
+}
+
+# exceptions
+# The DDMTD samplers take clk_ref, clk_rx and the external 10 MHz as data on
+# the helper clock, so their first flop goes metastable by design and is
+# followed by a two-flop synchronizer.
+set sampler_pins [pins_matching $data_pins *u_sampler/sample_r*/D]
+if {[llength $sampler_pins]} {
+  set_false_path -to $sampler_pins
 }
 
 # The external 10 MHz and PPS have no timing relation to any clock. Each goes
 # straight into a two-flop synchronizer or a DDMTD sampler flop.
-if {[llength $async_ports]} {
-  set_false_path -from $async_ports
+set async_pins [concat \
+  [pins_matching $data_pins *u_ext/u_pps_sync/sync_meta_r*/D] \
+  [pins_matching $data_pins *u_ext/u_level_sync/sync_meta_r*/D] \
+  $sampler_pins]
+if {[llength $async_ports] && [llength $async_pins]} {
+  set_false_path -from $async_ports -to $async_pins
 }
 
-# The DDMTD samplers take clk_ref, clk_rx and the external 10 MHz as data on
-# the helper clock, so their first flop goes metastable by design and is
-# followed by a two-flop synchronizer.
-set sampler_flops {}
-foreach cell [get_cells -quiet -hierarchical *sample_r*] {
-  if {[string match {*u_sampler[./]sample_r*} [get_full_name $cell]]} {
-    lappend sampler_flops $cell
+# The reset inputs of the full design are asynchronous and reach only the
+# clear pins of the vp_rst_sync flops, which release their domain two cycles
+# later.
+if {$full_design} {
+  set clear_pins {}
+  foreach pin [all_registers -async_pins] {
+    if {[string match u_rst_*/rst_*_r* [get_full_name $pin]]} {
+      lappend clear_pins $pin
+    }
   }
-}
-if {[llength $sampler_flops]} {
-  set_false_path -to $sampler_flops
+  set_false_path -from $reset_ports -to $clear_pins
 }
