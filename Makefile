@@ -63,6 +63,7 @@ coverage formal:
 # leaves no sign-off report, so the table at the end fails on it.
 UNITS ?= vp_mac vp_ptp vp_tod vp_dmtd vp_cal vp_servo vp_osc vp_csr
 PNR_RUNS := $(patsubst vp_%,build/pnr_%,$(UNITS))
+PNR_CORES ?= $(shell nproc)
 
 pnr: $(addprefix pnr-,$(UNITS))
 	bash syn/pnr_report.sh $(PNR_RUNS)
@@ -77,7 +78,7 @@ pnr-vp_%:
 	start=$$(date +%s); \
 	$(MAKE) --no-print-directory -C build/pnr_$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=vp_$* WORK_HOME=$(CURDIR)/build/pnr_$* \
-	  NUM_CORES=$$(nproc) > build/pnr_$*/flow.log 2>&1 || tail -n 20 build/pnr_$*/flow.log; \
+	  NUM_CORES=$(PNR_CORES) > build/pnr_$*/flow.log 2>&1 || tail -n 20 build/pnr_$*/flow.log; \
 	echo $$(( $$(date +%s) - start )) > build/pnr_$*/elapsed
 
 clean:
