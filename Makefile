@@ -81,5 +81,13 @@ pnr-vp_%:
 	  NUM_CORES=$(PNR_CORES) > build/pnr_$*/flow.log 2>&1 || tail -n 20 build/pnr_$*/flow.log; \
 	echo $$(( $$(date +%s) - start )) > build/pnr_$*/elapsed
 
+# netlist: tb_gate on the synthesized vp_top of make synth, from an unknown
+# state in Icarus, and on the RTL, with the two output traces compared
+NETLIST ?= build/synth/results/ihp-sg13g2/vireo_ptp/base/1_2_yosys.v
+
+netlist:
+	test -f $(NETLIST) || $(MAKE) synth
+	bash dv/gate/run_gate.sh $(NETLIST)
+
 clean:
 	rm -rf build

@@ -153,7 +153,7 @@ if {[llength $async_ports] && [llength $async_pins]} {
 if {$full_design} {
   set clear_pins {}
   foreach pin [all_registers -async_pins] {
-    if {[string match u_rst_*/rst_*_r* [get_full_name $pin]]} {
+    if {[string match u_rst_*/* [get_full_name $pin]]} {
       lappend clear_pins $pin
     }
   }
