@@ -71,9 +71,9 @@ if {$full_design} {
   io_input [get_ports -quiet rst_dmtd_n_i] clk_dmtd
 }
 
-# In a run of one unit, a port that stays inside vp_top gets the ref budget
-# for setup. Its hold check is left to the full design, where both ends of
-# the path are flops.
+# In a run of one unit, a port that stays inside vp_top gets the ref budget.
+# An output of that kind has no hold margin of its own, because in the full
+# design both ends of its path are flops and the hold is checked there.
 foreach port [all_inputs -no_clocks] {
   if {[lsearch -exact $io_ports $port] < 0} {
     io_input $port clk_ref
