@@ -4,6 +4,9 @@ Design review
 The plan was reviewed before design by reviewers who had no part in it and
 worked concrete cases through it (R1 to R10). A second review of the plan
 added S1 to S6, and model checking of the exchange protocol added M1 to M3.
+A review of the RTL found the stale stamp phase (R11). Its fix changed the
+architecture, so the new rule was reviewed in the same way before it was
+built, which added T1 to T5.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -111,3 +114,34 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - Found by model checking. A held transmit stamp applied after a new Delay_Req is chosen becomes that Delay_Req's t3.
      - A held stamp is applied before the next Delay_Req is chosen.
      - ``ptp/stamp_order``
+   * - R11 stale phase in fine stamps
+     - high
+     - A slave at N = 2^10 with k = 4 runs 20 ppm from its master before the frequency pull. The receive stamp takes its capture edge and phase from the block average, which is one to two blocks (up to 10 ns of phase) old. After the phase crosses the wrap the average still reads 15 ns, the falling capture and C = 112 ns are used while the counter change was caught a cycle earlier, and the stamp is 16 ns off and marked fine. A record 16 ns off reached the servo before lock (16 ns at 2^10, 14.9 ns at 2^14), and the master's t4 of such a slave's Delay_Req fails the same way.
+     - A stamp is fine only while the phase at the stamp is known (Stamp phase, F1 to F5): the capture is chosen from the newest per-beat sample, the phase term is the average unwrapped about it, and the slope, the age, the distance between the two and the local DAC code must hold. A slave makes only coarse stamps until syntonized, and acquisition needs no record before that.
+     - ``stamp/ppm_p20``, ``stamp/ppm_m20``, ``stamp/wrap``, ``stamp/drift``, ``stamp/f3_edge``, ``stamp_n14/wrap``, ``two_node/r6_7800``, ``two_node/r6_7950``, ``two_node/r6_8050``, ``two_node/r6_8200``, and the record check of every two-node run
+   * - T1 frequency change after the newest sample
+     - medium
+     - The slope of a record is measured over the beat before it. At 2^14 the first SETTLE update loads +2,441 codes (3.7 ppm) just after a sample with a zero slope, and a stamp one beat later is 0.97 ns off (1.9 ns after two beats) while marked fine. A manual load of 10,000 codes moves the counter change across the chosen capture, 16 ns off. A master cannot see the slave's DAC at all.
+     - Rule F5: each record keeps the local code, and a load of more than ``VP_STAMP_STEP`` makes the stamp phase unknown until the third record after it. The slave sends a Delay_Req only after F5 has held for 6(N+1) ref cycles, so the master's newest record is taken after the load.
+     - ``stamp/dac_load``, ``stamp_n14/dac_load``, ``dmtd/stamp_calm_n10``, ``dmtd/stamp_calm_n14``, ``ptp/dreq_calm``, ``ptp_slave/dreq_calm``
+   * - T2 age limit against the bound
+     - low
+     - An rx edge can be a whole beat older than its record, so the age limit of 4N gave 0.77 ns against the stated 0.75 ns, and an age counter that saturated at 4N - 1 never failed the limit when samples stopped.
+     - The age limit is 3N and the counter saturates at 3N + 1. The bound is restated with the rx edge up to one beat old.
+     - ``dmtd/stamp_age``, the model's self-test
+   * - T3 averaging block too long for the first record
+     - low
+     - At k = 8 and N = 2^10 the frequency loop holds the slope only within FREQ_TOL (1 count), the average lags the newest sample by more than F4 allows, no stamp is fine, and FREQ waits for a record that never comes.
+     - No logic change. The specification states the condition (k <= 5 at 2^10, k <= 8 at 2^14), and the shipped k is 4.
+     - not covered by a run
+   * - T4 capture table and the edge R
+     - low
+     - R was defined as the last rising edge before the counter change, which does not hold when the stamp phase is slightly negative for choice 00, and the table's rows did not say which L goes with which capture.
+     - R is the ref edge the stamp phase is measured from, and the table gives L - T(R) per row.
+     - ``stamp/wrap``, ``stamp_n14/wrap``, ``mac/rx_wrap``
+   * - T5 stamp bounds and figures
+     - low
+     - A coarse stamp was up to 16.02 ns off under rx jitter, beyond the stated 16 ns, because the stamp places the counter change at exactly E + 48 ns. The second borrow did not say floor division, and three figures of the DDMTD section (reset hysteresis, beat period offset, pull-in slope) were wrong.
+     - Both bounds include the rx clock's deviation over three cycles, the borrow uses the floor quotient, and the figures are corrected.
+     - ``stamp/ppm_p20``, ``stamp/f3_edge``
+

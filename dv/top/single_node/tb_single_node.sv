@@ -127,10 +127,13 @@ module tb_single_node;
   wire         apb_pslverr;
   wire         irq;
 
+  // the harness clocks ignore the DAC codes, so no code change moves the
+  // slope and the stamp rule's code step is set to its largest value
   vp_top #(
       .VP_MASTER_EN           (MASTER_EN),
       .VP_EXTREF_EN           (EXTREF_EN),
       .VP_DMTD_LOG2           (LOG2),
+      .VP_STAMP_STEP          (65535),
       .VP_RST_MAC_ADDR        (SLAVE_MAC),
       .VP_RST_CLOCK_ID        (SLAVE_ID),
       .VP_RST_PORT_NUM        (SLAVE_PORT),
