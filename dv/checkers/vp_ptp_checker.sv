@@ -200,13 +200,15 @@ module vp_ptp_slave_checker (
   else $error("record does not carry the released sequenceId");
 
   // One release per accepted Sync of a sequenceId. The set holds the releases
-  // up to the previous cycle and changes between the edges, so that the check
-  // never sees its own release.
+  // up to the previous cycle and is read and updated between the edges. The
+  // check reads only the flag, because a property that names the set makes
+  // the simulator copy the whole set in every cycle.
   bit          released_ids[int];
   logic        release_last;
   logic [15:0] release_seq_last;
   logic        sync_last;
   logic [15:0] sync_seq_last;
+  logic        released_before;
   always_ff @(posedge clk_ref_i) begin
     release_last     <= rst_ref_n_i && ev_release;
     release_seq_last <= rel_seq;
@@ -221,10 +223,11 @@ module vp_ptp_slave_checker (
       if (sync_last) released_ids.delete(int'(sync_seq_last));
       if (release_last) released_ids[int'(release_seq_last)] = 1'b1;
     end
+    released_before = released_ids.exists(int'(rel_seq));
   end
 
   a_release_once :
-  assert property (ev_release |-> !released_ids.exists(int'(rel_seq)))
+  assert property (ev_release |-> !released_before)
   else $error("exchange released twice");
 
   // A complete slot is released or discarded within six cycles in which the
