@@ -188,10 +188,13 @@
 
   // dmtd reset during exchanges: samples stop, stamps coarse, then all again
   task automatic test_rst_dmtd();
-    longint asserted;
-    longint release_ps;
-    longint first;
-    longint coarse_before;
+    longint      asserted;
+    longint      release_ps;
+    longint      first;
+    longint      coarse_before;
+    longint      access;
+    logic [31:0] value;
+    bit          err;
     bring_up();
     warm_up(8);
     fork
@@ -205,6 +208,11 @@
                                    (N * HLP_PERIOD_FS) + 1) * (N * HLP_PERIOD_FS / 1000);
         #(release_ps - $time);
         rst_dmtd_n = 1'b1;
+
+        // a ref register read in the first cycle after the reset input rises
+        apb_timed(1'b0, VP_REG_DTX, '0, 4'h0, ref_index($time) + 1, value, err, access);
+        if (err || value != SLAVE_DTX)
+          fail($sformatf("first read after dmtd reset: %08h err %0d", value, err));
       end
     join_none
     coarse_before = model_coarse;

@@ -406,7 +406,8 @@ module tb_mac;
       for (int k = 0; k < tail; k++) begin
         if (got[got.size()-tail+k] != f.data[f.data.size()-tail+k]) return 1'b0;
       end
-      head = got[0:got.size()-tail-1];
+      // an end word written alone leaves no head, and [0:-1] is no empty slice
+      if (got.size() > tail) head = got[0:got.size()-tail-1];
       return head.size() % 2 == 0 && head.size() < f.data.size() && is_prefix(head, f.data);
     end
     if (f.droppable && status == ST_PHY && got.size() >= 2) begin
@@ -921,6 +922,26 @@ module tb_mac;
     check(frames_checked == 40, $sformatf("%0d rx frames checked", frames_checked));
   endtask
 
+  // With the rx clock four times the ref clock, the runt behind each longer
+  // frame finds the FIFO nearly full, so its end word can be the only word of
+  // its frame written, carrying both sof and the overflow status.
+  task automatic test_rx_pend();
+    rx_period = 4000.0;
+    avg_valid = 1'b0;
+    expect_coarse = 1'b1;
+    check_stamps = 1'b0;
+    overflow_ok = 1'b1;
+    repeat (50) @(posedge clk_ref);
+    for (int k = 0; k < 12; k++) begin
+      queue_frame(40 + 2 * k, 1, 1, 0, -2, 1);
+      queue_frame(6 + k % 3, 1, 1, 0, -2, 1);
+      wait_rx_idle(60);
+    end
+    drain(400);
+    check(overflow_frames > 0, "no frame overflowed");
+    check(frames_checked == 24, $sformatf("%0d rx frames checked", frames_checked));
+  endtask
+
   task automatic test_tx_all();
     byte unsigned data[$];
     int frames;
@@ -1150,6 +1171,7 @@ module tb_mac;
       "rx_phase":       test_rx_phase();
       "rx_rollover":    test_rx_rollover();
       "rx_overflow":    test_rx_overflow();
+      "rx_pend":        test_rx_pend();
       "tx_all":         test_tx_all();
       "tx_abort":       test_tx_abort();
       "link":           test_link();
