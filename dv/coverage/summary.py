@@ -163,6 +163,7 @@ def main():
 
     # line and branch points of the rtl, summed over instances
     line_hits = collections.defaultdict(lambda: collections.defaultdict(int))
+    spans = collections.defaultdict(set)
     branches = collections.defaultdict(int)
     users = collections.defaultdict(int)
     for point in points:
@@ -181,6 +182,7 @@ def main():
             fail(f"{file_name}:{point['l']}: point of unknown type '{point['t']}'")
         for line in span_lines(point):
             line_hits[file_name][line] = max(line_hits[file_name][line], point["count"])
+        spans[(file_name, int(point["l"]))].update(span_lines(point))
         if point["t"] == "branch" or point["o"] == "case":
             key = (file_name, int(point["l"]), int(point.get("n", 0)), point["o"])
             branches[key] += point["count"]
@@ -204,12 +206,15 @@ def main():
     for number, file_name, kind, line_text, reason in read_exclusions(exclusion_path):
         line = find_line(exclusion_path, number, file_name, line_text)
         if kind == "line":
-            if line not in line_hits.get(file_name, {}):
-                fail(f"{exclusion_path}:{number}: {file_name}:{line} has no line point")
-            if line_hits[file_name][line] > 0:
-                fail(f"{exclusion_path}:{number}: {file_name}:{line} is excluded "
-                     "but was hit")
-            excluded_lines.add((file_name, line))
+            # the line and every line of the blocks that start on it
+            covered = spans.get((file_name, line), set()) | {line}
+            for each in covered:
+                if each not in line_hits.get(file_name, {}):
+                    fail(f"{exclusion_path}:{number}: {file_name}:{each} has no line point")
+                if line_hits[file_name][each] > 0:
+                    fail(f"{exclusion_path}:{number}: {file_name}:{each} is excluded "
+                         "but was hit")
+                excluded_lines.add((file_name, each))
             matched = [key for key in branches if key[0] == file_name and key[1] == line]
         else:
             matched = [key for key in branches if key[0] == file_name
