@@ -189,3 +189,27 @@ DAC requests (vp_servo to vp_osc)
 Events (all to vp_csr)
   Single-cycle pulses, gathered in ``vp_top`` into the counter and interrupt
   event vectors in the order of ``vp_regs.vh``.
+
+Timing constraints
+------------------
+
+``syn/constraint.sdc`` defines the three clocks at their stated periods and
+gives every port a minimum and a maximum delay. Paths between two clocks are
+timed rather than cut. Each gets one period of the receiving clock as its
+largest data path delay, with clock latency left out, and a minimum delay of
+zero in place of a hold check against an unrelated edge. Two crossings need
+tighter bounds. The bits of the FIFO pointers and of the link level count are
+held to half a period, which keeps the skew between them below one source
+period, so a capture sees the old or the new count. The bits of the SFD count
+are held to 2 ns, which keeps the 3.3 ns margin of the capture choice (see
+the Receive timestamp section of the Ethernet MAC) above the flop setup time.
+A holding register is read two or more receiving cycles after the request or
+count that names it has crossed, so one period of skew against that request
+leaves a period spare. This covers vp_hold_xfer, the latched bit slide, the
+receive FIFO word and the SFD lane. Three exceptions remain, each limited to
+its pins and each with its reason in the file: the DDMTD sampler flops, whose
+data is a clock and which go metastable by design, the external 10 MHz and
+PPS inputs into their first flops, and, in the full design, the reset inputs
+into the vp_rst_sync flops. ``make synth`` leaves reset recovery and removal
+out, because the reset trees are not buffered before placement. In the layout
+of a unit the reset inputs are timed from placement on at both corners.

@@ -30,11 +30,13 @@ the design review table `doc/design_review.rst` and the verification plan
 - GMII-16 receive and transmit at two octets per cycle, SFD in either lane,
   16-bit parallel CRC-32, runt, giant, PHY error and overflow detection, a
   16-word asynchronous receive FIFO, receive timestamps taken on both ref
-  edges and refined by the averaged DDMTD phase.
+  edges, with the capture chosen from the newest DDMTD sample and refined by
+  the averaged phase only while the phase at the stamp is known.
 - Master: two-step Sync and Follow_Up, Delay_Resp with a queue of two,
   Announce, and a calibration TLV in Signaling with the master epoch, the
   fixed delays, the bit slide and the frequency trim.
-- Slave: follows the first master, one Delay_Req per Sync, an exchange
+- Slave: follows the first master, one Delay_Req per Sync (held back while
+  its own frequency has just been moved), an exchange
   assembler with two Sync slots that releases a whole t1 to t4 record or
   nothing, timeouts, master-restart detection, and 15 drop reasons each
   counted.
@@ -45,7 +47,8 @@ the design review table `doc/design_review.rst` and the verification plan
   flags and 2^k averaging, for the rx clock and an external 10 MHz.
 - Calibration of the one-way delay from the round trip, the fixed delays, both
   bit slides and the fiber asymmetry (ratio by a sequential divider), with a
-  median-of-N outlier filter.
+  median-of-N outlier filter, and the sub-cycle offset corrected for the
+  frequency trim between the stamps.
 - Helper, frequency and phase PI loops on one sequential multiplier, with
   acquire, track, holdover and relock, and a master mode that disciplines to
   the external 10 MHz and PPS.
@@ -60,23 +63,38 @@ the design review table `doc/design_review.rst` and the verification plan
 
 The test command is `bash .ci/run`, which installs the Debian packages it
 needs (tshark, zlib1g-dev) and runs `make ci`. The machine image provides
-Verilator 5.052, slang, Yosys with read_slang, and the OpenROAD flow.
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with its solvers,
+Icarus Verilog and the OpenROAD flow.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and slave-only builds |
 | `make elab` | Yosys on both builds: no latch, loop, undriven or multiply driven net |
-| `make test` | the C model's self-test and every bench in `dv/units` and `dv/top` |
+| `make test` | the C model's self-test and every bench in `dv/units` and `dv/top`, built with line and user coverage |
+| `make coverage` | merges the coverage data of `make test`, applies `dv/coverage/exclusions` and fails under 90% of lines or branches or on a cover point with no hit |
+| `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the planted faults of the units in `dv/mutants/ci_units` |
-| `make ci` | lint, elab, mutants and test |
+| `make ci` | lint, elab, mutants, test, coverage and formal |
 | `make model` | the Murphi models of the exchange protocol (not in CI) |
-| `make synth` | OpenROAD flow synthesis for IHP SG13G2 and timing at both corners (not in CI, about 7 minutes) |
-| `make test-long` | the cold start at N = 2^14 (not in CI, about 12 minutes) |
+| `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2 and timing at both corners (not in CI) |
+| `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` (not in CI, hours; `UNITS="vp_osc vp_tod"` picks units) |
+| `make netlist` | the two-node gate-level test `dv/gate/tb_gate.sv` on the netlist of `make synth` in Icarus from an unknown state, and the same test on the RTL with the output traces compared (not in CI) |
+| `make test-long` | the cold start at N = 2^14 (not in CI) |
 
 The closed-loop tests run at N = 2^10 with gains scaled for it (the values
 are in `doc/spec/servo.rst`), because one beat at 2^14 is 16,384 helper cycles
 and a lock would take too long to simulate in CI. The shipped build uses
 N = 2^14, and the accuracy target at 2^14 runs on vp_dmtd alone.
+
+The full design is about 135,000 cells, over the 40,000 up to which a block
+is laid out whole, so `make synth` synthesizes and times the whole design and
+`make pnr` lays out each of the eight units on its own from the one config
+and SDC, at 62.5 MHz on the ref and rx clocks and 62.5 x 16384/16385 MHz on
+the helper clock. In the layout of one unit, its ports that stay inside
+vp_top get 30% of the period as maximum delay, 0.5 ns as minimum input delay
+and 0 ns as minimum output delay. Paths between clocks are timed with a
+maximum data path delay instead of being cut (see `doc/architecture.rst`,
+Timing constraints).
 
 ## Measured results
 
