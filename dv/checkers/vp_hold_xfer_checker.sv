@@ -49,8 +49,8 @@ module vp_hold_xfer_checker #(
   a_one_capture_per_request :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_n || !both_rst_n || !started) dst_valid_o |-> (ack_r == req_sync));
 
-  // requests accepted and deliveries seen, with the data of each request by
-  // its position; a delivery counts once its pulse is over
+  // Requests accepted and deliveries seen, with the data of each request by
+  // its position. A delivery counts once its pulse is over.
   logic [      1:0] sent;
   logic [      1:0] delivered;
   logic [WIDTH-1:0] sent_data [0:1];
