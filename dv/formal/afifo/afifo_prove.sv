@@ -60,7 +60,7 @@ module afifo_prove #(
 `endif
 
   // Both clocks run at 62.5 MHz, so neither has three rising edges between two
-  // of the other. CLOCK_STOP lifts this, so the rx clock may stop.
+  // of the other. CLOCK_STOP lifts this, so the write clock may stop.
 `ifndef CLOCK_STOP
   logic       wr_toggle;
   logic       rd_seen;
