@@ -7,8 +7,12 @@ a cycle watchdog in every run. Expected values come from the C reference model
 in ``dv/model`` (written from the specification), from zlib's crc32, or from
 the truth of the plant models, never from the design. Every bench is a folder
 with a ``bench.f`` and a ``runs`` file and is run by ``dv/run_bench``.
-``make test`` runs the model's self-test and every bench. A run listed in
-``dv/known_failures`` is reported as XFAIL and does not fail the target.
+``dv/run_all`` builds the benches and takes the runs of all of them from one
+pool of ``nproc`` slots, the runs with the largest time limit first.
+``make test`` runs the model's self-test and every bench, each built with
+Verilator's line and user coverage, and ``make coverage`` checks the coverage
+data those runs leave. A run listed in ``dv/known_failures`` is reported as
+XFAIL and does not fail the target.
 
 Benches
 -------
@@ -62,33 +66,244 @@ uses N = 2^14.
 Cover points
 ------------
 
-The cover points below are the events the runs are written to reach. They
-are not yet collected as coverage data, because ``make coverage`` is not
-built, so whether every point is reached is not measured.
+The cover points are cover properties, and one covergroup for the register
+accesses, in bound checkers that only observe. Each unit has its own file
+``dv/checkers/vp_<unit>_cover.sv``, and ``vp_top_cover.sv`` watches the
+resets at the top level. The ``bench.f`` of every bench lists the cover files
+of the units it builds. ``make coverage`` sums the hits of each point over
+every run and every instance, and fails when a point has none. The counts
+below are from that sum over the runs of ``make test``.
 
-=========================  ===========================================================
-Unit                       Cover points
-=========================  ===========================================================
-vp_mac                     SFD in each lane, every end status, FIFO full, frames at
-                           the minimum gap, each capture edge, a stamp carrying into
-                           the next second, rx reset in mid-frame
-vp_ptp                     every message type sent and received, every drop reason,
-                           Delay_Resp queue full, Follow_Up after the next Sync,
-                           sequenceId wrap, each timeout, master restart, three
-                           writers in one cycle
-vp_tod                     positive and negative trim, steps across a second, set and
-                           step in one cycle, PPS at whole seconds and at a period
-vp_dmtd                    phase on both sides of the wrap, slip on a missing and a
-                           doubled edge, link-down and helper-unlock clearing
-vp_cal                     each median size, an outlier, an alpha write during a
-                           record, a bit slide change, a large offset
-vp_servo                   every state of both machines, each holdover cause and its
-                           exit, a step in acquire and in track, anti-windup
-vp_osc                     clamp and slew limits in both directions, a replaced
-                           request, each SPI mode, a ref reset in mid-frame
-vp_csr                     every register, an event meeting a clear, a W1C meeting a
-                           set, saturation, a snapshot during a step
-=========================  ===========================================================
+A domain reset counts as alone when the other reset inputs stay high while it
+is asserted. Its traffic is a frame on either line or a DAC frame for the ref
+reset, a frame being received for the rx reset and a running DDMTD for the
+dmtd reset. The access after the ref reset is an APB transfer waiting in the
+first cycle the synchronized reset is high, after the rx reset a received word
+in the first rx cycle, and after the dmtd reset an APB transfer in the first
+ref cycle after the reset input rises.
+
+========  ===============================  =======================================================================  ======
+Unit      Cover point                      Event                                                                      Hits
+========  ===============================  =======================================================================  ======
+vp_mac    ``c_sfd_lane0``                  SFD found in lane 0                                                       21775
+vp_mac    ``c_sfd_lane1``                  SFD found in lane 1                                                       32007
+vp_mac    ``c_end_good``                   end word with status good                                                 52337
+vp_mac    ``c_end_fcs``                    end word with status FCS                                                    515
+vp_mac    ``c_end_phy``                    end word with status PHY                                                     63
+vp_mac    ``c_end_runt``                   end word with status runt                                                   779
+vp_mac    ``c_end_giant``                  end word with status giant                                                   33
+vp_mac    ``c_end_overflow``               end word with status overflow                                                50
+vp_mac    ``c_fifo_full``                  receive FIFO full                                                          1251
+vp_mac    ``c_rx_minimum_gap``             SFD within eleven rx cycles of the previous frame's end                   43342
+vp_mac    ``c_rx_reset_in_frame``          rx reset while a frame is received                                           74
+vp_mac    ``c_tx_minimum_gap``             transmit frame started in the first cycle its gap allows                   3343
+vp_mac    ``c_tx_stamp_next_second``       transmit stamp carried into the next second                                   8
+vp_mac    ``c_capture_rise``               fine stamp from the rising-edge capture                                   40514
+vp_mac    ``c_capture_fall``               stamp from the falling-edge capture                                       11103
+vp_mac    ``c_stamp_fine``                 fine receive stamp                                                        51617
+vp_mac    ``c_stamp_coarse``               coarse receive stamp                                                       2164
+vp_mac    ``c_rx_stamp_previous_second``   receive stamp borrowed into the previous second                               9
+vp_ptp    ``c_sent_announce``              message sent, announce                                                      264
+vp_ptp    ``c_sent_delay_req``             message sent, delay req                                                   15137
+vp_ptp    ``c_sent_delay_resp``            message sent, delay resp                                                   2383
+vp_ptp    ``c_sent_follow_up``             message sent, follow up                                                    2636
+vp_ptp    ``c_sent_signaling``             message sent, signaling                                                     299
+vp_ptp    ``c_sent_sync``                  message sent, sync                                                         2636
+vp_ptp    ``c_received_announce``          message accepted by the parser, announce                                   1197
+vp_ptp    ``c_received_delay_req``         message accepted by the parser, delay req                                  2386
+vp_ptp    ``c_received_delay_resp``        message accepted by the parser, delay resp                                15031
+vp_ptp    ``c_received_follow_up``         message accepted by the parser, follow up                                 15844
+vp_ptp    ``c_received_signaling``         message accepted by the parser, signaling                                  3346
+vp_ptp    ``c_received_sync``              message accepted by the parser, sync                                      16085
+vp_ptp    ``c_drop_duplicate``             frame dropped, reason duplicate                                             330
+vp_ptp    ``c_drop_epoch``                 frame dropped, reason epoch                                                   2
+vp_ptp    ``c_drop_fcs``                   frame dropped, reason fcs                                                   419
+vp_ptp    ``c_drop_giant``                 frame dropped, reason giant                                                   6
+vp_ptp    ``c_drop_malformed``             frame dropped, reason malformed                                             433
+vp_ptp    ``c_drop_not_ptp``               frame dropped, reason not ptp                                               162
+vp_ptp    ``c_drop_overflow``              frame dropped, reason overflow                                               14
+vp_ptp    ``c_drop_phy``                   frame dropped, reason phy                                                     7
+vp_ptp    ``c_drop_queue_full``            frame dropped, reason queue full                                              2
+vp_ptp    ``c_drop_runt``                  frame dropped, reason runt                                                  529
+vp_ptp    ``c_drop_sequence``              frame dropped, reason sequence                                              938
+vp_ptp    ``c_drop_source``                frame dropped, reason source                                                366
+vp_ptp    ``c_drop_ts_mismatch``           frame dropped, reason ts mismatch                                             2
+vp_ptp    ``c_drop_type``                  frame dropped, reason type                                                    2
+vp_ptp    ``c_drop_version``               frame dropped, reason version                                                 2
+vp_ptp    ``c_release``                    exchange released                                                         13750
+vp_ptp    ``c_discard``                    exchange slot discarded                                                    1813
+vp_ptp    ``c_fup_timeout``                Follow_Up timeout                                                             5
+vp_ptp    ``c_dresp_timeout``              Delay_Resp timeout                                                            5
+vp_ptp    ``c_announce_timeout``           Announce timeout                                                              4
+vp_ptp    ``c_master_restart``             master restart detected                                                       4
+vp_ptp    ``c_coarse_reject``              exchange discarded for a coarse stamp                                       591
+vp_ptp    ``c_master_found``               master found                                                                 85
+vp_ptp    ``c_follow_up_after_next_sync``  Follow_Up for the older slot after the next Sync                             28
+vp_ptp    ``c_sequence_wrap``              Sync 0 accepted after Sync 65535                                              8
+vp_ptp    ``c_three_writers``              receive commit, held stamp and a due timeout or release in one cycle          2
+vp_ptp    ``c_dresp_queue_full``           both Delay_Resp places taken                                                245
+vp_tod    ``c_trim_positive``              positive trim                                                            139116
+vp_tod    ``c_trim_negative``              negative trim                                                            108292
+vp_tod    ``c_trim_clamp_high``            trim sum clamped at the top                                                  40
+vp_tod    ``c_trim_clamp_low``             trim sum clamped at the bottom                                               20
+vp_tod    ``c_step_forward_second``        step forward across a second                                                610
+vp_tod    ``c_step_back_second``           step back across a second                                                   536
+vp_tod    ``c_set_with_sw_step``           set and software step requested in one cycle                                  2
+vp_tod    ``c_set_with_servo_step``        set and servo step requested in one cycle                                   288
+vp_tod    ``c_pps_second``                 PPS at a whole second                                                       384
+vp_tod    ``c_pps_period``                 PPS at a programmed period                                                 6024
+vp_dmtd   ``c_phase_wrap_up``              averaging block starting in the last quarter with a sample in the first      79
+vp_dmtd   ``c_phase_wrap_down``            averaging block starting in the first quarter with a sample in the last     103
+vp_dmtd   ``c_slip_missing_edge``          slip for a missing edge                                                   33714
+vp_dmtd   ``c_slip_doubled_edge``          slip for a doubled edge (period too short)                                   85
+vp_dmtd   ``c_slip_long_period``           slip for a period too long                                                   24
+vp_dmtd   ``c_link_down_clear``            valid receive average cleared by link down                                   40
+vp_dmtd   ``c_helper_unlock_clear``        valid receive average cleared by helper unlock                               21
+vp_cal    ``c_median_1``                   record taken at median size 1                                               468
+vp_cal    ``c_median_11``                  record taken at median size 11                                              180
+vp_cal    ``c_median_13``                  record taken at median size 13                                              200
+vp_cal    ``c_median_15``                  record taken at median size 15                                              480
+vp_cal    ``c_median_3``                   record taken at median size 3                                               219
+vp_cal    ``c_median_5``                   record taken at median size 5                                               108
+vp_cal    ``c_median_7``                   record taken at median size 7                                             13171
+vp_cal    ``c_median_9``                   record taken at median size 9                                               160
+vp_cal    ``c_outlier``                    record rejected as an outlier                                               237
+vp_cal    ``c_alpha_write_in_record``      alpha written while a record is taken or in progress                          4
+vp_cal    ``c_own_slide_recompute``        own bit slide differs from the setpoint's, as after a relock                 95
+vp_cal    ``c_peer_slide_change``          master's bit slide changed between two records                               10
+vp_cal    ``c_large_offset``               result with the large offset flag                                         11340
+vp_cal    ``c_setpoint_below_wrap``        setpoint loaded in the last quarter of the cycle                            687
+vp_cal    ``c_setpoint_above_wrap``        setpoint loaded in the first quarter of the cycle                           849
+vp_servo  ``c_enter_ext_freq``             main state entered, ext freq                                                 39
+vp_servo  ``c_enter_ext_settle``           main state entered, ext settle                                               28
+vp_servo  ``c_enter_ext_step``             main state entered, ext step                                                 24
+vp_servo  ``c_enter_free``                 main state entered, free                                                     18
+vp_servo  ``c_enter_freq``                 main state entered, freq                                                     99
+vp_servo  ``c_enter_holdover``             main state entered, holdover                                                 65
+vp_servo  ``c_enter_idle``                 main state entered, idle                                                      5
+vp_servo  ``c_enter_relock``               main state entered, relock                                                   49
+vp_servo  ``c_enter_settle``               main state entered, settle                                                   63
+vp_servo  ``c_enter_step``                 main state entered, step                                                     47
+vp_servo  ``c_enter_track``                main state entered, track                                                   102
+vp_servo  ``c_enter_wait_helper``          main state entered, wait helper                                             147
+vp_servo  ``c_helper_freq``                helper state entered, freq                                                  135
+vp_servo  ``c_helper_locked``              helper state entered, locked                                                154
+vp_servo  ``c_helper_off``                 helper state entered, off                                                    25
+vp_servo  ``c_helper_phase``               helper state entered, phase                                                 155
+vp_servo  ``c_hold_link``                  holdover entered for link down                                               21
+vp_servo  ``c_hold_master``                holdover entered for master lost                                              4
+vp_servo  ``c_hold_helper``                holdover entered for helper unlock                                           15
+vp_servo  ``c_hold_slip``                  holdover entered for a slip burst                                            14
+vp_servo  ``c_hold_ext``                   holdover entered for the external reference lost                             11
+vp_servo  ``c_exit_link``                  relock from a holdover entered for link down                                 21
+vp_servo  ``c_exit_master``                relock from a holdover entered for master lost                                4
+vp_servo  ``c_exit_helper_slave``          relock from a helper holdover (slave)                                        10
+vp_servo  ``c_exit_helper_master``         external acquire from a helper holdover (master)                              5
+vp_servo  ``c_exit_slip``                  relock from a slip holdover                                                  14
+vp_servo  ``c_exit_ext``                   external acquire from an external-reference holdover                         11
+vp_servo  ``c_step_acquire``               step requested in acquire                                                    46
+vp_servo  ``c_step_ext_acquire``           step requested in external acquire                                           18
+vp_servo  ``c_step_track``                 step requested in track or relock                                           294
+vp_servo  ``c_windup_high``                integrator held at the upper DAC limit                                      242
+vp_servo  ``c_windup_low``                 integrator held at the lower DAC limit                                      280
+vp_osc    ``c_loc_clamp_high``             local code clamped at the maximum                                            62
+vp_osc    ``c_loc_clamp_low``              local code clamped at the minimum                                            36
+vp_osc    ``c_loc_slew_up``                local code slew-limited upward                                              279
+vp_osc    ``c_loc_slew_down``              local code slew-limited downward                                            220
+vp_osc    ``c_hlp_clamp_high``             helper code clamped at the maximum                                           60
+vp_osc    ``c_hlp_clamp_low``              helper code clamped at the minimum                                           30
+vp_osc    ``c_hlp_slew_up``                helper code slew-limited upward                                             354
+vp_osc    ``c_hlp_slew_down``              helper code slew-limited downward                                           230
+vp_osc    ``c_loc_replaced``               newer local request replacing a waiting one                                 244
+vp_osc    ``c_hlp_replaced``               newer helper request replacing a waiting one                                144
+vp_osc    ``c_spi_mode_0``                 DAC frame in SPI mode mode 0                                              24206
+vp_osc    ``c_spi_mode_1``                 DAC frame in SPI mode mode 1                                                 40
+vp_osc    ``c_spi_mode_2``                 DAC frame in SPI mode mode 2                                                 27
+vp_osc    ``c_spi_mode_3``                 DAC frame in SPI mode mode 3                                                 52
+vp_osc    ``c_ref_reset_in_frame``         ref reset during a DAC frame                                                660
+vp_csr    ``cg_csr_access.cp_register``    access to each of the 91 registers (91 bins, fewest hits shown)             132
+vp_csr    ``cg_csr_access.cp_counter``     access to each of the 32 counters (32 bins, fewest hits shown)               56
+vp_csr    ``c_event_meets_clear``          counter event in the cycle of its clear                                     121
+vp_csr    ``c_saturation``                 counter reaching saturation                                                   2
+vp_csr    ``c_w1c_meets_set``              W1C write meeting a source pulse of the same bit                             57
+vp_csr    ``c_snapshot_in_step``           time snapshot in the cycle of a step                                          3
+vp_top    ``c_ref_reset_in_traffic``       ref reset alone while a frame or DAC frame is in flight                       3
+vp_top    ``c_ref_reset_then_access``      APB access waiting in the first cycle after it                                3
+vp_top    ``c_rx_reset_in_traffic``        rx reset alone in the middle of a received frame                              2
+vp_top    ``c_rx_reset_then_access``       received word in the first rx cycle after it                                  2
+vp_top    ``c_dmtd_reset_in_traffic``      dmtd reset alone while sampling                                               2
+vp_top    ``c_dmtd_reset_then_access``     APB access in the first ref cycle after it                                    2
+========  ===============================  =======================================================================  ======
+
+Code coverage
+-------------
+
+``make coverage`` merges the data of every run of ``make test`` with
+``verilator_coverage`` and sums the points of the files under ``rtl/`` with
+``dv/coverage/summary.py``. Both shipped builds are counted, because the
+slave-only benches (``ptp_slave`` and the ``*_slave_only`` benches) run the
+code that only the slave-only build elaborates. A line is a source line that
+carries a Verilator line or branch point, and it is covered when one of them
+is hit. A branch is each arm of an ``if`` (an implicit ``else`` included),
+each ``case`` item and each side of a ``?:``. The target is 90% of the lines
+and 90% of the branches over the whole RTL. ``make coverage`` fails under it,
+when a cover point has no hit, or when the data or a run's data file is
+missing. The annotated sources are left in ``build/coverage/annotate``.
+
+Exclusions are listed in ``dv/coverage/exclusions``, each with its reason and
+the text of its line, which the check finds again when the line moves. An
+exclusion whose text is not found, or whose point was hit, fails the check.
+There is one, the default arm of the state machine in ``vp_cal_median``,
+whose state register is only ever loaded with the five named states.
+
+Over the whole RTL 99.2% of the lines and 97.3% of the branches
+are covered, and all 269 cover points are hit, each register and counter
+bin of the covergroup counted as one (``make coverage``).
+
+=============================  ===============  ===============
+File                                     Lines         Branches
+=============================  ===============  ===============
+``rtl/lib/vp_afifo.v``            66/66 100.0%     22/22 100.0%
+``rtl/lib/vp_crc32_d16.v``          8/8 100.0%       0/0 100.0%
+``rtl/lib/vp_dmtd_sampler.v``       5/5 100.0%       2/2 100.0%
+``rtl/lib/vp_gray_sync.v``        41/41 100.0%       8/8 100.0%
+``rtl/lib/vp_hold_xfer.v``        22/22 100.0%       8/8 100.0%
+``rtl/lib/vp_ram_dp.v``             6/6 100.0%       4/4 100.0%
+``rtl/lib/vp_rst_sync.v``           7/7 100.0%       2/2 100.0%
+``rtl/lib/vp_sync2.v``              7/7 100.0%       2/2 100.0%
+``rtl/vp_cal.v``                219/219 100.0%     51/51 100.0%
+``rtl/vp_cal_div.v``              27/27 100.0%       8/8 100.0%
+``rtl/vp_cal_median.v``           49/49 100.0%     17/17 100.0%
+``rtl/vp_cal_mul.v``              26/26 100.0%       8/8 100.0%
+``rtl/vp_csr.v``                390/390 100.0%   182/182 100.0%
+``rtl/vp_csr_count.v``              9/9 100.0%       8/8 100.0%
+``rtl/vp_dmtd.v``                 95/95 100.0%     24/24 100.0%
+``rtl/vp_dmtd_avg.v``             39/39 100.0%     12/12 100.0%
+``rtl/vp_dmtd_chan.v``            68/68 100.0%     22/22 100.0%
+``rtl/vp_dmtd_pair.v``            79/79 100.0%     36/36 100.0%
+``rtl/vp_mac.v``                  38/38 100.0%       9/10 90.0%
+``rtl/vp_mac_link.v``             45/45 100.0%     14/14 100.0%
+``rtl/vp_mac_rx.v``              216/223 96.9%      59/68 86.8%
+``rtl/vp_mac_stamp.v``          112/112 100.0%     28/28 100.0%
+``rtl/vp_mac_tx.v``             147/147 100.0%      45/46 97.8%
+``rtl/vp_osc.v``                  80/80 100.0%     24/24 100.0%
+``rtl/vp_osc_spi.v``              69/69 100.0%      23/24 95.8%
+``rtl/vp_ptp.v``                    9/9 100.0%       6/6 100.0%
+``rtl/vp_ptp_master.v``          127/129 98.4%     40/40 100.0%
+``rtl/vp_ptp_rx.v``              259/261 99.2%    104/108 96.3%
+``rtl/vp_ptp_slave.v``          244/244 100.0%      82/84 97.6%
+``rtl/vp_ptp_tx.v``             154/154 100.0%     24/24 100.0%
+``rtl/vp_servo.v``              179/179 100.0%      51/52 98.1%
+``rtl/vp_servo_ext.v``             97/99 98.0%      29/32 90.6%
+``rtl/vp_servo_fsm.v``           310/318 97.5%      86/90 95.6%
+``rtl/vp_servo_loop.v``           23/23 100.0%      16/18 88.9%
+``rtl/vp_servo_mult.v``           39/39 100.0%      18/20 90.0%
+``rtl/vp_servo_step.v``            40/45 88.9%       6/6 100.0%
+``rtl/vp_tod.v``                  61/61 100.0%     20/20 100.0%
+``rtl/vp_tod_ext.v``               51/54 94.4%      15/16 93.8%
+``rtl/vp_tod_step.v``             81/81 100.0%     22/22 100.0%
+whole RTL                      3544/3573 99.2%  1137/1168 97.3%
+=============================  ===============  ===============
 
 Invariants
 ----------
