@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
-"""Sum a merged verilator_coverage data file into line, branch and cover
-point figures for the rtl, after the exclusions listed in dv/coverage/exclusions.
+"""usage: summary.py MERGED_DAT INFO EXCLUSIONS MIN_PERCENT COVER_SV...
 
-usage: summary.py MERGED_DAT INFO EXCLUSIONS MIN_PERCENT COVER_SV...
-"""
+Line and branch figures of the rtl and the hits of every cover point, from a
+merged verilator_coverage data file, after the exclusions."""
 import collections
 import os
 import re
@@ -13,7 +12,7 @@ BRANCH_KINDS = {"if", "else", "elsif", "cond_then", "cond_else", "case"}
 
 
 def fail(message):
-    print(f"coverage: {message}")
+    print(f"FAIL coverage: {message}")
     sys.exit(1)
 
 
@@ -154,7 +153,7 @@ def percent(hit, total):
 
 def main():
     if len(sys.argv) < 5:
-        fail(__doc__.strip().splitlines()[-1])
+        fail(__doc__.splitlines()[0])
     dat_path, info_path, exclusion_path, minimum = sys.argv[1:5]
     minimum = float(minimum)
     cover_files = sys.argv[5:]
