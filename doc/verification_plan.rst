@@ -79,8 +79,8 @@ is asserted. Its traffic is a frame on either line or a DAC frame for the ref
 reset, a frame being received for the rx reset and a running DDMTD for the
 dmtd reset. The access after the ref reset is an APB transfer waiting in the
 first cycle the synchronized reset is high, after the rx reset a received word
-in the first rx cycle, and after the dmtd reset an APB transfer in the first
-ref cycle after the reset input rises.
+in the first rx cycle the synchronized reset is high, and after the dmtd reset
+an APB transfer in the first ref cycle after the reset input rises.
 
 ========  ===============================  =======================================================================  ======
 Unit      Cover point                      Event                                                                      Hits
