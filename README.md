@@ -98,53 +98,73 @@ Timing constraints).
 
 ## Measured results
 
+The figures of the simulation targets below were measured on the merged
+design with `make test` and `make coverage`. The layout figure is from
+`make pnr`'s sign-off table.
+
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
-| 16-sample averaged phase error at 2^14, 10 ps rms jitter, 16 points | within +/-4 ps | 1.14 ps worst | `make test` (`dmtd/acc`) |
-| raw sample error with a 20 ps metastability window | under 50 ps | 12.4 ps worst | `make test` (`dmtd_meta/acc_meta`) |
-| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | mean -1.2 ps, deviation 3.1 ps | `make test` (`two_node/target2`) |
-| lock from cold start | 2,000 samples | 475 samples | `make test` (`two_node/target3`) |
-| relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step, 18 ps drift | `make test` (`two_node/target3`) |
-| coarse alignment after the first step | within +/-16 ns | -0.007 ns | `make test` (`two_node/e2e`) |
-| lock with no register write, then 200 beats of time offset | | lock in 386 beats, mean -2.1 ps, deviation 10.2 ps | `make test` (`two_node/noapb`) |
-| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none: all 8,847 released records equal the model's, and every injected kind shows in its counter | `make test` (`single_node/robust`) |
-| planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 30 rows: 25 killed, 3 proved equivalent by eqy, 2 waived (reasons in `dv/mutants/waivers`) | `make mutants` |
-| cells, full default design | | 135,730 | `make synth` |
-| worst setup slack, slow corner | 0 or more | ref 7.55 ns, rx 11.01 ns, dmtd 10.36 ns | `make synth` |
-| worst hold slack before clock-tree synthesis | 0 or more | -0.203 ns, on output ports only | `make synth` |
+| 16-sample averaged phase error at 2^14, 10 ps rms jitter, 16 points | within +/-4 ps | @ACC@ | `make test` (`dmtd/acc`) |
+| raw sample error with a 20 ps metastability window | under 50 ps | @META@ | `make test` (`dmtd_meta/acc_meta`) |
+| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | @T2@ | `make test` (`two_node/target2`) |
+| lock from cold start | 2,000 samples | @LOCK@ | `make test` (`two_node/target3`) |
+| relock after a 5 ms link loss in holdover | 500 samples, no step | @RELOCK@ | `make test` (`two_node/target3`) |
+| coarse alignment after the first step | within +/-16 ns | @E2E@ | `make test` (`two_node/e2e`) |
+| bad records reaching the servo over 10,000 exchanges with 5% faults | none | @ROBUST@ | `make test` (`single_node/robust`) |
+| fine receive stamp error, rx clock 0.2 ppm off with the phase at the wrap (2^10 and 2^14) | within 1 ns plus one average step | @STAMPW@ | `make test` (`stamp/wrap`, `stamp_n14/wrap`) |
+| fine receive stamps with the rx clock +/-20 ppm off | none | @STAMP20@ | `make test` (`stamp/ppm_p20`, `stamp/ppm_m20`) |
+| slave PPS offset with a master trim of one unit | as the second target | mean 11.4 ps, deviation 3.4 ps | `make test` (`two_node/s3_trim`) |
+| line and branch coverage of rtl/ | 90% each | @COV@ | `make coverage` |
+| cover points of `doc/verification_plan.rst` hit | every point | @COVPTS@ | `make coverage` |
+| formal proofs | every proof passes | 15 pass, 1 fails (`afifo:clock_stop`, listed below); depths in `doc/verification_plan.rst` | `make formal` |
+| planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 34 rows; the 30 earlier rows gave 25 killed, 3 equivalent, 2 waived; the four vp_osc rows are killed; a full `make mutants` was not run on the merged design | `make mutants` |
+| cells, full default design | | 135,730 (before this change set) | `make synth` |
+| vp_osc layout | all nets routed, no DRC, no negative slack | 5,390 cells, 69,058 um^2, 36.3%, 0 DRC, 0 unrouted; ref setup 6.229 / 9.987 ns, hold 0.271 / 0.127 ns (slow / fast) | `make pnr UNITS=vp_osc` |
 
 ## Known issues
 
-- Failing runs, kept in the suite and listed in `dv/known_failures` (reported
-  as XFAIL):
-  - `two_node/r6_7800`, `r6_7950`, `r6_8050`, `r6_8200`: with the slave's
-    clock starting half a cycle from the master's, one record before lock
-    is about 16 ns off the plant's truth. The cause is not found yet (a
-    receive stamp taking the wrong ref cycle near the phase wrap is
-    suspected).
-  - `two_node/r8_ext`, `r8_restart`: the master locks to the external
-    reference from +/-20 ppm with its PPS 8 ns after the external PPS, but
-    after a 1 ms outage or a servo restart with the reference moved it stays
-    in EXT_SETTLE and does not relock within 30 ms.
-  - `two_node/s3_trim`: with a master trim of one unit the slave follows the
-    trim, but its time is about -439 ps off (worst -870 ps) and it keeps
-    stepping. The sub-cycle difference from t1 and t3 picks up the trim over
-    the cycles between the two stamps.
-  - `two_node_n14/r7` (in `make test-long`, about 12 minutes alone): the
-    cold start at N = 2^14 with +/-20 ppm on the slave's oscillators gives a
-    record 14.9 ns off the plant before lock, so no lock time is measured.
-- `make coverage`, `make formal` and `make pnr` are not built yet and fail
-  when called.
-- `make ci` takes about 22 minutes on 8 cores, above the ten minutes
-  aimed at, mostly in the two-node runs.
+No release is claimed: the receive FIFO fault below can corrupt data, the
+master's relock to the external reference fails in the testbench, and the
+layout has not finished for seven of the eight units.
+
+- Failing runs, kept in the suite and listed in `dv/known_failures`
+  (reported as XFAIL):
+@KF@
+- `afifo:clock_stop` in `make formal` fails (listed in
+  `dv/formal/known_failures`). With the write (rx) clock stopped and the
+  read side reset during the stop, the write side still sees the old read
+  ready when its clock resumes, accepts a word of the dead session, and the
+  read side then delivers that word and about 30 words that were never
+  written. With both clocks running, the bounded proofs find nothing.
+- Layout: only vp_osc has finished (`make pnr UNITS=vp_osc`, 2.1 hours on one
+  shared core). Layouts of vp_cal, vp_servo and vp_ptp were stopped in
+  detailed routing after about three hours on a machine shared with the
+  simulations, and vp_csr, vp_tod, vp_mac and vp_dmtd were not started, so
+  the per-crossing constraints and the reset recovery and removal checks
+  have been read after routing on vp_osc only. The netlist check
+  (`make netlist`) has not been run on the merged design.
+- The time of `make ci` on the merged design has not been measured on a
+  quiet machine.
+- Weaknesses found by review and reasoning, with no failing run yet:
+  - Rule F5 and the calm output compare the local code only with the code of
+    the newest record, so a ramp just under `VP_STAMP_STEP` per beat, or two
+    loads that cancel within one beat, are not seen.
+  - With `cfg_fup_timeout` at 0, a slot that holds t4 but no t1 can stay
+    until its Sync sequenceId comes round, and a Follow_Up of the new Sync
+    could then complete it as a mixed record.
+  - `doc/spec/osc.rst` says the maximum wins when the clamp minimum exceeds
+    the maximum. The RTL gives the minimum for requests at or below the
+    maximum.
+  - The cycle-phase rule of vp_cal assumes that the Sync correctionField
+    carries only t1's fraction, which holds on this point-to-point link but
+    not through a transparent clock.
+  - The invariant checker's no-backward-time assertion fires on the legal
+    wrap of the seconds modulo 2^48.
 - The exchange protocol was model-checked after the vp_ptp RTL was written,
   not before. The three rules the models forced (M1 to M3 in
   `doc/design_review.rst`) are in the RTL and have their own runs. The models
-  do not contain the later age timeout of a slot without a Delay_Req.
-- The full design is 135,730 cells, so the layout will have to run unit by
-  unit or at reduced size. Hold slack is negative on the output ports before
-  clock-tree synthesis (-0.203 ns at the fast corner). Reset recovery and
-  removal and the skew of multi-bit crossings are not timed yet.
+  do not contain the later age timeout of a slot without a Delay_Req, nor
+  the Delay_Req hold of the stamp rule.
 - The reset value of CTRL.PPS_PERIOD is 0 and has no parameter, so a PPS at
   a programmed period needs one register write. Locking needs none
   (`two_node/noapb`).
