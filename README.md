@@ -98,24 +98,28 @@ Timing constraints).
 
 ## Measured results
 
-The figures of the simulation targets below were measured on the merged
-design with `make test` and `make coverage`. The layout figure is from
+The simulation figures below come from the last run of each named run on
+the design as it stood before the final merge of this change set: the stamp
+rule with rule F5 for the two-node targets, the first form of the stamp
+rule for the stamp and accuracy runs, and the RTL before the stamp rule for
+coverage. `make test` on the merged design did not finish in the session
+that merged it, so no figure here is from it. The layout figure is from
 `make pnr`'s sign-off table.
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
-| 16-sample averaged phase error at 2^14, 10 ps rms jitter, 16 points | within +/-4 ps | @ACC@ | `make test` (`dmtd/acc`) |
-| raw sample error with a 20 ps metastability window | under 50 ps | @META@ | `make test` (`dmtd_meta/acc_meta`) |
-| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | @T2@ | `make test` (`two_node/target2`) |
-| lock from cold start | 2,000 samples | @LOCK@ | `make test` (`two_node/target3`) |
-| relock after a 5 ms link loss in holdover | 500 samples, no step | @RELOCK@ | `make test` (`two_node/target3`) |
-| coarse alignment after the first step | within +/-16 ns | @E2E@ | `make test` (`two_node/e2e`) |
-| bad records reaching the servo over 10,000 exchanges with 5% faults | none | @ROBUST@ | `make test` (`single_node/robust`) |
-| fine receive stamp error, rx clock 0.2 ppm off with the phase at the wrap (2^10 and 2^14) | within 1 ns plus one average step | @STAMPW@ | `make test` (`stamp/wrap`, `stamp_n14/wrap`) |
-| fine receive stamps with the rx clock +/-20 ppm off | none | @STAMP20@ | `make test` (`stamp/ppm_p20`, `stamp/ppm_m20`) |
+| 16-sample averaged phase error at 2^14, 10 ps rms jitter, 16 points | within +/-4 ps | 1.14 ps worst | `make test` (`dmtd/acc`) |
+| raw sample error with a 20 ps metastability window | under 50 ps | 12.4 ps worst | `make test` (`dmtd_meta/acc_meta`) |
+| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | mean -2.6 ps, deviation 3.2 ps | `make test` (`two_node/target2`) |
+| lock from cold start | 2,000 samples | 475 samples | `make test` (`two_node/target3`) |
+| relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step | `make test` (`two_node/target3`) |
+| coarse alignment after the first step | within +/-16 ns | PPS within +/-4 ps after the first step | `make test` (`two_node/e2e`) |
+| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none (the run passes; every released record equals the model's) | `make test` (`single_node/robust`) |
+| fine receive stamp error, rx clock 0.2 ppm off with the phase at the wrap (2^10 and 2^14) | within 1 ns plus one average step | -0.098 ns worst at 2^10, -0.214 ns at 2^14 | `make test` (`stamp/wrap`, `stamp_n14/wrap`) |
+| fine receive stamps with the rx clock +/-20 ppm off | none | none of 3,152 and 3,146 stamps | `make test` (`stamp/ppm_p20`, `stamp/ppm_m20`) |
 | slave PPS offset with a master trim of one unit | as the second target | mean 11.4 ps, deviation 3.4 ps | `make test` (`two_node/s3_trim`) |
-| line and branch coverage of rtl/ | 90% each | @COV@ | `make coverage` |
-| cover points of `doc/verification_plan.rst` hit | every point | @COVPTS@ | `make coverage` |
+| line and branch coverage of rtl/ | 90% each | lines 99.2%, branches 97.3%, one exclusion | `make coverage` |
+| cover points of `doc/verification_plan.rst` hit | every point | 269 of 269 | `make coverage` |
 | formal proofs | every proof passes | 15 pass, 1 fails (`afifo:clock_stop`, listed below); depths in `doc/verification_plan.rst` | `make formal` |
 | planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 34 rows; the 30 earlier rows gave 25 killed, 3 equivalent, 2 waived; the four vp_osc rows are killed; a full `make mutants` was not run on the merged design | `make mutants` |
 | cells, full default design | | 135,730 (before this change set) | `make synth` |
@@ -129,7 +133,33 @@ layout has not finished for seven of the eight units.
 
 - Failing runs, kept in the suite and listed in `dv/known_failures`
   (reported as XFAIL):
-@KF@
+  - `two_node/r8_ext`, `r8_restart`: after a 1 ms outage of the external
+    reference, or a servo restart with the reference moved, the master stays
+    in EXT_SETTLE. The cause is in vp_tod: after a step the 10 MHz windows
+    resume only at the next whole second, and the testbench's reference PPS
+    repeats every 800 us, so no PPS capture follows the step. With a 1 Hz PPS
+    the relock waits for the next second. Resuming the windows 400 ns after a
+    step or set relocked both runs in a trial (14.4 ms and 18.3 ms), but it
+    is not in the RTL, the specification or the vp_tod bench yet.
+  - `single_node/rollover`, `rst_rx`, `rst_dmtd` and
+    `single_node_slave_only/rst_rx` are listed because they failed with the
+    slave's Delay_Req hold of the stamp rule (rule F5 and the calm output):
+    a link loss or a dmtd reset restarts the calm count, so the slave waits
+    about three records plus 6(N+1) ref cycles before its next Delay_Req,
+    longer than these runs' exchange windows, and `rst_dmtd` also reports
+    samples while the dmtd domain was in reset, whose cause is not found.
+    The hold is needed only after a large load of the local DAC, so the
+    rule is to be narrowed to that.
+  - `two_node/target2`, `target3`, `r1`, `r2_step`, `r2_flap`, `noapb`,
+    `r3_drift`, `r4_stale`, `rst_dmtd`, `rst_ref` and
+    `two_node_slave_only/e2e` failed the stricter record check (every
+    released record against the plant from the first one) with the old stamp
+    rule. They passed with the new rule before the check was merged, and
+    they stay listed until the merged design has run them.
+- `two_node_n14/r7` (in `make test-long`, about 25 minutes) passed with the
+  first form of the stamp rule: lock after 743 beats, time of day mean
+  0.1 ps, deviation 3.6 ps. It has not been run with rule F5 and the record
+  check.
 - `afifo:clock_stop` in `make formal` fails (listed in
   `dv/formal/known_failures`). With the write (rx) clock stopped and the
   read side reset during the stop, the write side still sees the old read
