@@ -141,15 +141,12 @@ layout has not finished for seven of the eight units.
     the relock waits for the next second. Resuming the windows 400 ns after a
     step or set relocked both runs in a trial (14.4 ms and 18.3 ms), but it
     is not in the RTL, the specification or the vp_tod bench yet.
-  - `single_node/rollover`, `rst_rx`, `rst_dmtd` and
-    `single_node_slave_only/rst_rx` are listed because they failed with the
-    slave's Delay_Req hold of the stamp rule (rule F5 and the calm output):
-    a link loss or a dmtd reset restarts the calm count, so the slave waits
-    about three records plus 6(N+1) ref cycles before its next Delay_Req,
-    longer than these runs' exchange windows, and `rst_dmtd` also reports
-    samples while the dmtd domain was in reset, whose cause is not found.
-    The hold is needed only after a large load of the local DAC, so the
-    rule is to be narrowed to that.
+  - `single_node/rst_dmtd`: after the dmtd reset the run reports per-beat
+    samples while the dmtd domain was in reset (cause not found) and no
+    exchange discarded for a coarse stamp. The second follows from the
+    slave's Delay_Req hold of the stamp rule (rule F5 and the calm output),
+    which holds the Delay_Req while the DDMTD is down, so no exchange with a
+    coarse stamp is built. The run passed before the hold was added.
   - `two_node/target2`, `target3`, `r1`, `r2_step`, `r2_flap`, `noapb`,
     `r3_drift`, `r4_stale`, `rst_dmtd`, `rst_ref` and
     `two_node_slave_only/e2e` failed the stricter record check (every
