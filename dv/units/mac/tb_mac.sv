@@ -968,7 +968,7 @@ module tb_mac;
   // its frame written, carrying both sof and the overflow status.
   task automatic test_rx_pend();
     rx_period = 4000.0;
-    avg_valid = 1'b0;
+    stamp_fine = 1'b0;
     expect_coarse = 1'b1;
     check_stamps = 1'b0;
     overflow_ok = 1'b1;
