@@ -1,6 +1,7 @@
 module vp_dmtd #(
-    parameter integer VP_EXTREF_EN = 1,
-    parameter integer VP_DMTD_LOG2 = 14
+    parameter integer VP_EXTREF_EN  = 1,
+    parameter integer VP_DMTD_LOG2  = 14,
+    parameter integer VP_STAMP_STEP = 156 << (14 - VP_DMTD_LOG2)
 ) (
     clk_dmtd_i,
     rst_dmtd_n_i,
@@ -14,6 +15,7 @@ module vp_dmtd #(
     link_up_i,
     link_epoch_i,
     hlp_locked_i,
+    loc_last_i,
     smp_valid_o,
     smp_ref_tag_o,
     smp_ref_period_o,
@@ -31,6 +33,11 @@ module vp_dmtd #(
     rx_avg_epoch_o,
     ext_avg_o,
     ext_avg_valid_o,
+    rx_stamp_fine_o,
+    rx_stamp_sel_o,
+    rx_stamp_phase_o,
+    rx_stamp_epoch_o,
+    rx_stamp_calm_o,
     dmtd_up_o
 );
 
@@ -41,6 +48,7 @@ module vp_dmtd #(
 
   localparam integer LOG2 = VP_DMTD_LOG2;
   localparam integer AVG_W = VP_DMTD_LOG2 + VP_AVG_FRAC_W;
+  localparam integer STAMP_W = AVG_W + 2;
   localparam integer EXT_PHASE_W = VP_DMTD_LOG2 - 2;
   localparam integer EXT_AVG_W = EXT_PHASE_W + VP_AVG_FRAC_W;
   localparam integer AVG_LOG2_W = 4;
@@ -65,6 +73,7 @@ module vp_dmtd #(
   input wire link_up_i;
   input wire [VP_EPOCH_W-1:0] link_epoch_i;
   input wire hlp_locked_i;
+  input wire [VP_DAC_W-1:0] loc_last_i;
   output wire smp_valid_o;
   output wire [VP_TAG_W-1:0] smp_ref_tag_o;
   output wire [VP_PER_W-1:0] smp_ref_period_o;
@@ -82,6 +91,11 @@ module vp_dmtd #(
   output wire [VP_EPOCH_W-1:0] rx_avg_epoch_o;
   output wire [AVG_W-1:0] ext_avg_o;
   output wire ext_avg_valid_o;
+  output wire rx_stamp_fine_o;
+  output wire [1:0] rx_stamp_sel_o;
+  output wire [STAMP_W-1:0] rx_stamp_phase_o;
+  output wire [VP_EPOCH_W-1:0] rx_stamp_epoch_o;
+  output wire rx_stamp_calm_o;
   output wire dmtd_up_o;
 
   // ref side: configuration sender
@@ -572,5 +586,31 @@ module vp_dmtd #(
   assign ext_avg_o       = ext_avg_r;
   assign ext_avg_valid_o = ext_avg_valid_r;
   assign dmtd_up_o       = dmtd_up_r;
+
+  // stamp phase from the newest rx sample
+  vp_dmtd_stamp #(
+      .VP_DMTD_LOG2 (VP_DMTD_LOG2),
+      .VP_STAMP_STEP(VP_STAMP_STEP)
+  ) u_stamp (
+      .clk_i           (clk_ref_i),
+      .rst_n_i         (rst_ref_n_i),
+      .smp_valid_i     (smp_take),
+      .smp_ref_period_i(smp_ref_period_o),
+      .smp_ref_slip_i  (smp_ref_slip_o),
+      .smp_rx_ok_i     (smp_rx_ok_o),
+      .smp_rx_phase_i  (smp_rx_phase_o),
+      .smp_rx_period_i (smp_rx_period_o),
+      .smp_rx_slip_i   (smp_rx_slip_o),
+      .dmtd_up_i       (dmtd_up_r),
+      .avg_i           (rx_avg_r),
+      .avg_valid_i     (rx_avg_valid_r),
+      .avg_epoch_i     (rx_avg_epoch_r),
+      .loc_last_i      (loc_last_i),
+      .stamp_fine_o    (rx_stamp_fine_o),
+      .stamp_sel_o     (rx_stamp_sel_o),
+      .stamp_phase_o   (rx_stamp_phase_o),
+      .stamp_epoch_o   (rx_stamp_epoch_o),
+      .stamp_calm_o    (rx_stamp_calm_o)
+  );
 
 endmodule

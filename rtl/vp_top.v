@@ -2,6 +2,7 @@ module vp_top #(
     parameter integer VP_MASTER_EN = 1,
     parameter integer VP_EXTREF_EN = 1,
     parameter integer VP_DMTD_LOG2 = 14,
+    parameter integer VP_STAMP_STEP = 156 << (14 - VP_DMTD_LOG2),
 
     // register reset values
     parameter [0:0]  VP_RST_ENABLE            = 1'b1,
@@ -303,7 +304,15 @@ module vp_top #(
   wire                       smp_ext_slip;
   wire [          AVG_W-1:0] rx_avg;
   wire                       rx_avg_valid;
+  // vp_mac takes the epoch that comes with the stamp phase
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [     VP_EPOCH_W-1:0] rx_avg_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       rx_stamp_fine;
+  wire [                1:0] rx_stamp_sel;
+  wire [        AVG_W+2-1:0] rx_stamp_phase;
+  wire [     VP_EPOCH_W-1:0] rx_stamp_epoch;
+  wire                       rx_stamp_calm;
   wire [          AVG_W-1:0] ext_avg;
   wire                       ext_avg_valid;
   wire                       dmtd_up;
@@ -414,9 +423,10 @@ module vp_top #(
       .tod_ns_i            (tod_ns),
       .tod_frac_i          (tod_frac),
       .tod_step_epoch_i    (tod_step_epoch),
-      .dmtd_rx_avg_i       (rx_avg),
-      .dmtd_rx_avg_valid_i (rx_avg_valid),
-      .dmtd_rx_avg_epoch_i (rx_avg_epoch),
+      .dmtd_stamp_fine_i   (rx_stamp_fine),
+      .dmtd_stamp_sel_i    (rx_stamp_sel),
+      .dmtd_stamp_phase_i  (rx_stamp_phase),
+      .dmtd_stamp_epoch_i  (rx_stamp_epoch),
       .link_up_o           (link_up),
       .link_epoch_o        (link_epoch),
       .link_bitslide_o     (link_bitslide),
@@ -482,6 +492,7 @@ module vp_top #(
       .tod_sec_i             (tod_sec),
       .tod_ns_i              (tod_ns),
       .tod_step_epoch_i      (tod_step_epoch),
+      .dmtd_calm_i           (rx_stamp_calm),
       .rx_valid_i            (rx_valid),
       .rx_data_i             (rx_data),
       .rx_sof_i              (rx_sof),
@@ -567,7 +578,8 @@ module vp_top #(
 
   vp_dmtd #(
       .VP_EXTREF_EN(VP_EXTREF_EN),
-      .VP_DMTD_LOG2(VP_DMTD_LOG2)
+      .VP_DMTD_LOG2 (VP_DMTD_LOG2),
+      .VP_STAMP_STEP(VP_STAMP_STEP)
   ) u_dmtd (
       .clk_dmtd_i        (clk_dmtd_i),
       .rst_dmtd_n_i      (rst_dmtd_n),
@@ -581,6 +593,7 @@ module vp_top #(
       .link_up_i         (link_up),
       .link_epoch_i      (link_epoch),
       .hlp_locked_i      (srv_hlp_locked),
+      .loc_last_i        (osc_loc_last),
       .smp_valid_o       (smp_valid),
       .smp_ref_tag_o     (smp_ref_tag),
       .smp_ref_period_o  (smp_ref_period),
@@ -598,6 +611,11 @@ module vp_top #(
       .rx_avg_epoch_o    (rx_avg_epoch),
       .ext_avg_o         (ext_avg),
       .ext_avg_valid_o   (ext_avg_valid),
+      .rx_stamp_fine_o   (rx_stamp_fine),
+      .rx_stamp_sel_o    (rx_stamp_sel),
+      .rx_stamp_phase_o  (rx_stamp_phase),
+      .rx_stamp_epoch_o  (rx_stamp_epoch),
+      .rx_stamp_calm_o   (rx_stamp_calm),
       .dmtd_up_o         (dmtd_up)
   );
 
@@ -613,6 +631,10 @@ module vp_top #(
       .cfg_median_n_i      (cfg_median_n),
       .cfg_outlier_bound_i (cfg_outlier_bound),
       .link_bitslide_i     (link_bitslide),
+      .cfg_role_master_i   (cfg_role_master),
+      .cfg_trim_i          (cfg_trim),
+      .peer_trim_i         (peer_trim),
+      .peer_trim_valid_i   (tlv_valid),
       .rec_valid_i         (rec_valid),
       .rec_ready_o         (rec_ready),
       .rec_t1_i            (rec_t1),

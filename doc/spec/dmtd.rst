@@ -317,13 +317,16 @@ The newest record is updated in the cycle of every ``smp_valid_o`` pulse:
   when \|``loc_last_i`` - c of the previous newest record\| exceeds
   ``VP_STAMP_STEP``, and otherwise counts up to 2;
 * a sample with ``smp_rx_ok_o`` high and either slip flag set marks the
-  newest record unusable until the next sample of the first kind;
+  newest record unusable until the next sample of the first kind and sets
+  the calm count to zero;
 * a sample with ``smp_rx_ok_o`` low leaves the record and its age as they are.
 
-The age counts ref cycles since the newest record was taken and saturates at
-3N + 1. A reset of the ref side, a dmtd reset seen there (``dmtd_up_o`` low)
-and a fall of ``rx_avg_valid_o`` mark the record unusable and set the calm
-count to zero.
+A new record holds from the cycle after the pulse, with age zero, and its age
+then counts ref cycles and saturates at 3N + 1. A reset of the ref side, a
+cycle with ``dmtd_up_o`` low (a dmtd reset seen there) and a cycle in which
+``rx_avg_valid_o`` is low after a cycle in which it was high mark the record
+unusable and set the calm count to zero, also when a sample of the first
+kind arrives in the same cycle. A reset of the ref side also sets c to zero.
 
 Let dev be ``rx_avg_o`` - 16 p taken modulo 16N as a two's complement value
 in [-8N, 8N). The stamp phase is known (``rx_stamp_fine_o`` high) in a cycle
@@ -356,8 +359,9 @@ per beat at every N). The slope of a record is measured over the beat before
 it, so it cannot show a change of the local frequency made after that beat.
 F5 covers the changes made by this node: a load of the local DAC that moves
 the code by more than ``VP_STAMP_STEP`` from the code of the previous record
-makes the stamp phase unknown at once, and it stays unknown until the second
-record after the load, whose slope is measured wholly after it.
+makes the stamp phase unknown at once. The record that sees the load sets the
+calm count to zero, so the stamp phase stays unknown until the second record
+after that one, whose slope is measured wholly after the load.
 ``VP_STAMP_STEP`` is the code change that moves the slope by N/256 steps per
 beat, so while the stamp phase is known the true slope is at most
 2 x N/256 + 2 steps per beat, with 2 steps for the jitter of the two periods.
@@ -434,8 +438,9 @@ dmtd                   Tag counter, deglitchers, pairing, averages and both cros
                        cleared at once. On the ref side ``smp_valid_o`` stops, the
                        ``smp_*`` outputs, averages and valid flags read zero, and
                        ``dmtd_up_o`` is low within one ref cycle of the reset reaching
-                       the ref side. After the release the configuration is sent again,
-                       the deglitchers start, and ``dmtd_up_o`` rises with the first
+                       the ref side, and the stamp outputs read zero one cycle later.
+                       After the release the configuration is sent again, the
+                       deglitchers start, and ``dmtd_up_o`` rises with the first
                        per-beat sample. The averages are valid again 2^k edges later.
 ref                    Both crossings are flushed and every ref-side output reads zero.
                        The tag counter and deglitchers keep running. The dmtd domain

@@ -30,11 +30,13 @@ the design review table `doc/design_review.rst` and the verification plan
 - GMII-16 receive and transmit at two octets per cycle, SFD in either lane,
   16-bit parallel CRC-32, runt, giant, PHY error and overflow detection, a
   16-word asynchronous receive FIFO, receive timestamps taken on both ref
-  edges and refined by the averaged DDMTD phase.
+  edges, with the capture chosen from the newest DDMTD sample and refined by
+  the averaged phase only while the phase at the stamp is known.
 - Master: two-step Sync and Follow_Up, Delay_Resp with a queue of two,
   Announce, and a calibration TLV in Signaling with the master epoch, the
   fixed delays, the bit slide and the frequency trim.
-- Slave: follows the first master, one Delay_Req per Sync, an exchange
+- Slave: follows the first master, one Delay_Req per Sync (held back while
+  its own frequency has just been moved), an exchange
   assembler with two Sync slots that releases a whole t1 to t4 record or
   nothing, timeouts, master-restart detection, and 15 drop reasons each
   counted.
@@ -45,7 +47,8 @@ the design review table `doc/design_review.rst` and the verification plan
   flags and 2^k averaging, for the rx clock and an external 10 MHz.
 - Calibration of the one-way delay from the round trip, the fixed delays, both
   bit slides and the fiber asymmetry (ratio by a sequential divider), with a
-  median-of-N outlier filter.
+  median-of-N outlier filter, and the sub-cycle offset corrected for the
+  frequency trim between the stamps.
 - Helper, frequency and phase PI loops on one sequential multiplier, with
   acquire, track, holdover and relock, and a master mode that disciplines to
   the external 10 MHz and PPS.
@@ -60,73 +63,135 @@ the design review table `doc/design_review.rst` and the verification plan
 
 The test command is `bash .ci/run`, which installs the Debian packages it
 needs (tshark, zlib1g-dev) and runs `make ci`. The machine image provides
-Verilator 5.052, slang, Yosys with read_slang, and the OpenROAD flow.
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with its solvers,
+Icarus Verilog and the OpenROAD flow.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default and slave-only builds |
 | `make elab` | Yosys on both builds: no latch, loop, undriven or multiply driven net |
-| `make test` | the C model's self-test and every bench in `dv/units` and `dv/top` |
+| `make test` | the C model's self-test and every bench in `dv/units` and `dv/top`, built with line and user coverage |
+| `make coverage` | merges the coverage data of `make test`, applies `dv/coverage/exclusions` and fails under 90% of lines or branches or on a cover point with no hit |
+| `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the planted faults of the units in `dv/mutants/ci_units` |
-| `make ci` | lint, elab, mutants and test |
+| `make ci` | lint, elab, mutants, test, coverage and formal |
 | `make model` | the Murphi models of the exchange protocol (not in CI) |
-| `make synth` | OpenROAD flow synthesis for IHP SG13G2 and timing at both corners (not in CI, about 7 minutes) |
-| `make test-long` | the cold start at N = 2^14 (not in CI, about 12 minutes) |
+| `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2 and timing at both corners (not in CI) |
+| `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` (not in CI, hours; `UNITS="vp_osc vp_tod"` picks units) |
+| `make netlist` | the two-node gate-level test `dv/gate/tb_gate.sv` on the netlist of `make synth` in Icarus from an unknown state, and the same test on the RTL with the output traces compared (not in CI) |
+| `make test-long` | the cold start at N = 2^14 (not in CI) |
 
 The closed-loop tests run at N = 2^10 with gains scaled for it (the values
 are in `doc/spec/servo.rst`), because one beat at 2^14 is 16,384 helper cycles
 and a lock would take too long to simulate in CI. The shipped build uses
 N = 2^14, and the accuracy target at 2^14 runs on vp_dmtd alone.
 
+The full design is about 135,000 cells, over the 40,000 up to which a block
+is laid out whole, so `make synth` synthesizes and times the whole design and
+`make pnr` lays out each of the eight units on its own from the one config
+and SDC, at 62.5 MHz on the ref and rx clocks and 62.5 x 16384/16385 MHz on
+the helper clock. In the layout of one unit, its ports that stay inside
+vp_top get 30% of the period as maximum delay, 0.5 ns as minimum input delay
+and 0 ns as minimum output delay. Paths between clocks are timed with a
+maximum data path delay instead of being cut (see `doc/architecture.rst`,
+Timing constraints).
+
 ## Measured results
+
+The simulation figures below come from the last run of each named run on
+the design as it stood before the final merge of this change set: the stamp
+rule with rule F5 for the two-node targets, the first form of the stamp
+rule for the stamp and accuracy runs, and the RTL before the stamp rule for
+coverage. `make test` on the merged design did not finish in the session
+that merged it, so no figure here is from it. The layout figure is from
+`make pnr`'s sign-off table.
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
 | 16-sample averaged phase error at 2^14, 10 ps rms jitter, 16 points | within +/-4 ps | 1.14 ps worst | `make test` (`dmtd/acc`) |
 | raw sample error with a 20 ps metastability window | under 50 ps | 12.4 ps worst | `make test` (`dmtd_meta/acc_meta`) |
-| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | mean -1.2 ps, deviation 3.1 ps | `make test` (`two_node/target2`) |
+| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | mean -2.6 ps, deviation 3.2 ps | `make test` (`two_node/target2`) |
 | lock from cold start | 2,000 samples | 475 samples | `make test` (`two_node/target3`) |
-| relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step, 18 ps drift | `make test` (`two_node/target3`) |
-| coarse alignment after the first step | within +/-16 ns | -0.007 ns | `make test` (`two_node/e2e`) |
-| lock with no register write, then 200 beats of time offset | | lock in 386 beats, mean -2.1 ps, deviation 10.2 ps | `make test` (`two_node/noapb`) |
-| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none: all 8,847 released records equal the model's, and every injected kind shows in its counter | `make test` (`single_node/robust`) |
-| planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 30 rows: 25 killed, 3 proved equivalent by eqy, 2 waived (reasons in `dv/mutants/waivers`) | `make mutants` |
-| cells, full default design | | 135,730 | `make synth` |
-| worst setup slack, slow corner | 0 or more | ref 7.55 ns, rx 11.01 ns, dmtd 10.36 ns | `make synth` |
-| worst hold slack before clock-tree synthesis | 0 or more | -0.203 ns, on output ports only | `make synth` |
+| relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step | `make test` (`two_node/target3`) |
+| coarse alignment after the first step | within +/-16 ns | PPS within +/-4 ps after the first step | `make test` (`two_node/e2e`) |
+| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none (the run passes; every released record equals the model's) | `make test` (`single_node/robust`) |
+| fine receive stamp error, rx clock 0.2 ppm off with the phase at the wrap (2^10 and 2^14) | within 1 ns plus one average step | -0.098 ns worst at 2^10, -0.214 ns at 2^14 | `make test` (`stamp/wrap`, `stamp_n14/wrap`) |
+| fine receive stamps with the rx clock +/-20 ppm off | none | none of 3,152 and 3,146 stamps | `make test` (`stamp/ppm_p20`, `stamp/ppm_m20`) |
+| slave PPS offset with a master trim of one unit | as the second target | mean 11.4 ps, deviation 3.4 ps | `make test` (`two_node/s3_trim`) |
+| line and branch coverage of rtl/ | 90% each | lines 99.2%, branches 97.3%, one exclusion | `make coverage` |
+| cover points of `doc/verification_plan.rst` hit | every point | 269 of 269 | `make coverage` |
+| formal proofs | every proof passes | 15 pass, 1 fails (`afifo:clock_stop`, listed below); depths in `doc/verification_plan.rst` | `make formal` |
+| planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 34 rows; the 30 earlier rows gave 25 killed, 3 equivalent, 2 waived; the four vp_osc rows are killed; a full `make mutants` was not run on the merged design | `make mutants` |
+| cells, full default design | | 135,730 (before this change set) | `make synth` |
+| vp_osc layout | all nets routed, no DRC, no negative slack | 5,390 cells, 69,058 um^2, 36.3%, 0 DRC, 0 unrouted; ref setup 6.229 / 9.987 ns, hold 0.271 / 0.127 ns (slow / fast) | `make pnr UNITS=vp_osc` |
 
 ## Known issues
 
-- Failing runs, kept in the suite and listed in `dv/known_failures` (reported
-  as XFAIL):
-  - `two_node/r6_7800`, `r6_7950`, `r6_8050`, `r6_8200`: with the slave's
-    clock starting half a cycle from the master's, one record before lock
-    is about 16 ns off the plant's truth. The cause is not found yet (a
-    receive stamp taking the wrong ref cycle near the phase wrap is
-    suspected).
-  - `two_node/r8_ext`, `r8_restart`: the master locks to the external
-    reference from +/-20 ppm with its PPS 8 ns after the external PPS, but
-    after a 1 ms outage or a servo restart with the reference moved it stays
-    in EXT_SETTLE and does not relock within 30 ms.
-  - `two_node/s3_trim`: with a master trim of one unit the slave follows the
-    trim, but its time is about -439 ps off (worst -870 ps) and it keeps
-    stepping. The sub-cycle difference from t1 and t3 picks up the trim over
-    the cycles between the two stamps.
-  - `two_node_n14/r7` (in `make test-long`, about 12 minutes alone): the
-    cold start at N = 2^14 with +/-20 ppm on the slave's oscillators gives a
-    record 14.9 ns off the plant before lock, so no lock time is measured.
-- `make coverage`, `make formal` and `make pnr` are not built yet and fail
-  when called.
-- `make ci` takes about 22 minutes on 8 cores, above the ten minutes
-  aimed at, mostly in the two-node runs.
+No release is claimed: the receive FIFO fault below can corrupt data, the
+master's relock to the external reference fails in the testbench, and the
+layout has not finished for seven of the eight units.
+
+- Failing runs, kept in the suite and listed in `dv/known_failures`
+  (reported as XFAIL):
+  - `two_node/r8_ext`, `r8_restart`: after a 1 ms outage of the external
+    reference, or a servo restart with the reference moved, the master stays
+    in EXT_SETTLE. The cause is in vp_tod: after a step the 10 MHz windows
+    resume only at the next whole second, and the testbench's reference PPS
+    repeats every 800 us, so no PPS capture follows the step. With a 1 Hz PPS
+    the relock waits for the next second. Resuming the windows 400 ns after a
+    step or set relocked both runs in a trial (14.4 ms and 18.3 ms), but it
+    is not in the RTL, the specification or the vp_tod bench yet.
+  - `single_node/rst_dmtd`: after the dmtd reset the run reports per-beat
+    samples while the dmtd domain was in reset (cause not found) and no
+    exchange discarded for a coarse stamp. The second follows from the
+    slave's Delay_Req hold of the stamp rule (rule F5 and the calm output),
+    which holds the Delay_Req while the DDMTD is down, so no exchange with a
+    coarse stamp is built. The run passed before the hold was added.
+  - `two_node/target2`, `target3`, `r1`, `r2_step`, `r2_flap`, `noapb`,
+    `r3_drift`, `r4_stale`, `rst_dmtd`, `rst_ref` and
+    `two_node_slave_only/e2e` failed the stricter record check (every
+    released record against the plant from the first one) with the old stamp
+    rule. They passed with the new rule before the check was merged, and
+    they stay listed until the merged design has run them.
+- `two_node_n14/r7` (in `make test-long`, about 25 minutes) passed with the
+  first form of the stamp rule: lock after 743 beats, time of day mean
+  0.1 ps, deviation 3.6 ps. It has not been run with rule F5 and the record
+  check.
+- `afifo:clock_stop` in `make formal` fails (listed in
+  `dv/formal/known_failures`). With the write (rx) clock stopped and the
+  read side reset during the stop, the write side still sees the old read
+  ready when its clock resumes, accepts a word of the dead session, and the
+  read side then delivers that word and about 30 words that were never
+  written. With both clocks running, the bounded proofs find nothing.
+- Layout: only vp_osc has finished (`make pnr UNITS=vp_osc`, 2.1 hours on one
+  shared core). Layouts of vp_cal, vp_servo and vp_ptp were stopped in
+  detailed routing after about three hours on a machine shared with the
+  simulations, and vp_csr, vp_tod, vp_mac and vp_dmtd were not started, so
+  the per-crossing constraints and the reset recovery and removal checks
+  have been read after routing on vp_osc only. The netlist check
+  (`make netlist`) has not been run on the merged design.
+- The time of `make ci` on the merged design has not been measured on a
+  quiet machine.
+- Weaknesses found by review and reasoning, with no failing run yet:
+  - Rule F5 and the calm output compare the local code only with the code of
+    the newest record, so a ramp just under `VP_STAMP_STEP` per beat, or two
+    loads that cancel within one beat, are not seen.
+  - With `cfg_fup_timeout` at 0, a slot that holds t4 but no t1 can stay
+    until its Sync sequenceId comes round, and a Follow_Up of the new Sync
+    could then complete it as a mixed record.
+  - `doc/spec/osc.rst` says the maximum wins when the clamp minimum exceeds
+    the maximum. The RTL gives the minimum for requests at or below the
+    maximum.
+  - The cycle-phase rule of vp_cal assumes that the Sync correctionField
+    carries only t1's fraction, which holds on this point-to-point link but
+    not through a transparent clock.
+  - The invariant checker's no-backward-time assertion fires on the legal
+    wrap of the seconds modulo 2^48.
 - The exchange protocol was model-checked after the vp_ptp RTL was written,
   not before. The three rules the models forced (M1 to M3 in
   `doc/design_review.rst`) are in the RTL and have their own runs. The models
-  do not contain the later age timeout of a slot without a Delay_Req.
-- The full design is 135,730 cells, so the layout will have to run unit by
-  unit or at reduced size. Hold slack is negative on the output ports before
-  clock-tree synthesis (-0.203 ns at the fast corner). Reset recovery and
-  removal and the skew of multi-bit crossings are not timed yet.
+  do not contain the later age timeout of a slot without a Delay_Req, nor
+  the Delay_Req hold of the stamp rule.
 - The reset value of CTRL.PPS_PERIOD is 0 and has no parameter, so a PPS at
   a programmed period needs one register write. Locking needs none
   (`two_node/noapb`).
