@@ -147,12 +147,6 @@ layout has not finished for seven of the eight units.
     slave's Delay_Req hold of the stamp rule (rule F5 and the calm output),
     which holds the Delay_Req while the DDMTD is down, so no exchange with a
     coarse stamp is built. The run passed before the hold was added.
-  - `two_node/target2`, `target3`, `r1`, `r2_step`, `r2_flap`, `noapb`,
-    `r3_drift`, `r4_stale`, `rst_dmtd`, `rst_ref` and
-    `two_node_slave_only/e2e` failed the stricter record check (every
-    released record against the plant from the first one) with the old stamp
-    rule. They passed with the new rule before the check was merged, and
-    they stay listed until the merged design has run them.
 - `two_node_n14/r7` (in `make test-long`, about 25 minutes) passed with the
   first form of the stamp rule: lock after 743 beats, time of day mean
   0.1 ps, deviation 3.6 ps. It has not been run with rule F5 and the record
