@@ -91,11 +91,12 @@ pnr-vp_%:
 	echo $$(( $$(date +%s) - start )) > build/pnr_$*/elapsed
 
 # netlist: tb_gate on the synthesized vp_top of make synth, from an unknown
-# state in Icarus, and on the RTL, with the two output traces compared
+# state in Icarus, and on the RTL, with the two output traces compared. It
+# fails when the netlist is missing or older than a file under rtl/, so make
+# synth runs first.
 NETLIST ?= build/synth/results/ihp-sg13g2/vireo_ptp/base/1_2_yosys.v
 
 netlist:
-	test -f $(NETLIST) || $(MAKE) synth
 	bash dv/gate/run_gate.sh $(NETLIST)
 
 clean:

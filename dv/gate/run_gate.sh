@@ -5,10 +5,24 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-netlist=$(realpath "${1:?netlist of vp_top}")
+netlist=${1:?netlist of vp_top}
 build=$root/build/gate
 cells=${PDK_ROOT:?PDK_ROOT must point to the PDKs}/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+for file in "$netlist" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v"; do
+  if [ ! -s "$file" ]; then
+    echo "FAIL gate: no $file"
+    exit 1
+  fi
+done
+newer=$(find "$root/rtl" -type f -newer "$netlist" | head -n 1)
+if [ -n "$newer" ]; then
+  echo "FAIL gate: $newer is newer than $netlist, synthesize again"
+  exit 1
+fi
+netlist=$(realpath "$netlist")
 mkdir -p "$build"
+rm -f "$build"/trace_*.txt
 cd "$root"
 
 fail=0
@@ -22,9 +36,10 @@ run() {
     fail=1
     return
   fi
+  local start=$SECONDS
   vvp -n "$build/$name.vvp" +trace="$build/trace_$name.txt" >"$build/$name.log" 2>&1
   if grep -q '^PASS' "$build/$name.log"; then
-    echo "$name: $(grep '^PASS' "$build/$name.log")"
+    echo "$name: $(grep '^PASS' "$build/$name.log"), $((SECONDS - start)) s"
   else
     grep -E '^(ERROR|FAIL)' "$build/$name.log" | head -n 20
     echo "FAIL gate $name (see $build/$name.log)"

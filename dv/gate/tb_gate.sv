@@ -540,6 +540,12 @@ module tb_gate;
     repeat (POR_CYCLES) @(posedge m_clk_ref);
     #2000 rst_por_n = 1'b1;
     released = 1'b1;
+
+    // The slave's calm flag is forced high, because its first Delay_Req would
+    // otherwise wait 6(N+1) = 98,310 ref cycles, far longer than a gate-level
+    // run can take. The calm output and the Delay_Req hold have their own
+    // tests in the vp_dmtd and vp_ptp benches.
+    force u_slave.rx_stamp_calm = 1'b1;
     m_rx_sync = 1'b1;
     s_rx_sync = 1'b1;
     repeat (8) @(posedge m_clk_ref);
