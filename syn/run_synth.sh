@@ -47,6 +47,10 @@ if [ -z "$cells" ]; then
   fail=1
 fi
 area=$(sed -n 's/^ *Chip area for .*: *\([0-9.]*\)$/\1/p' "$reports/synth_stat.txt" | tail -n 1)
+if [ -z "$area" ]; then
+  echo "synth: no chip area in $reports/synth_stat.txt"
+  fail=1
+fi
 
 clocks=$(sed -n 's/^slack slow setup \([a-z_]*\) .*/\1/p' "$work/sta.log")
 if [ "$top" = vp_top ] && [ "$(echo $clocks)" != "clk_ref clk_rx clk_dmtd" ]; then
@@ -57,19 +61,34 @@ elif [ -z "$clocks" ]; then
   fail=1
 fi
 
+# Worst slack of all paths, of the paths timed by one clock (with the ports),
+# and of the crossings timed by a max and min delay. A unit can lack
+# crossings, the full design has both kinds on every clock.
 echo "design $top: $cells cells, area ${area:-?} um^2"
-printf '%-10s %-6s %10s %10s\n' clock corner setup hold
+printf '%-10s %-6s %10s %10s %14s %14s %14s %14s\n' clock corner setup hold \
+  "clock setup" "clock hold" "crossing setup" "crossing hold"
 for clock in $clocks; do
   for corner in slow fast; do
-    setup=$(sed -n "s/^slack $corner setup $clock \(.*\)/\1/p" "$work/sta.log")
-    hold=$(sed -n "s/^slack $corner hold $clock \(.*\)/\1/p" "$work/sta.log")
-    for value in "$setup" "$hold"; do
-      if ! [[ $value =~ ^-?[0-9]+\.[0-9]+$ ]]; then
-        echo "synth: $clock $corner slack does not parse: '$value'"
-        fail=1
-      fi
+    row=()
+    for kind in slack clock crossing; do
+      for check in setup hold; do
+        value=$(sed -n "s/^$kind $corner $check $clock \(.*\)/\1/p" "$work/sta.log")
+        if [[ $value =~ ^-?[0-9]+\.[0-9]+$ ]]; then
+          :
+        elif [ "$value" = none ] && [ "$kind" != slack ] && [ "$top" != vp_top ]; then
+          :
+        else
+          echo "synth: $kind $clock $corner $check slack does not parse: '$value'"
+          fail=1
+        fi
+        row+=("${value:-?}")
+      done
     done
-    printf '%-10s %-6s %10s %10s\n' "$clock" "$corner" "$setup" "$hold"
+    printf '%-10s %-6s %10s %10s %14s %14s %14s %14s\n' "$clock" "$corner" "${row[@]}"
   done
 done
+
+if [ "$top" = vp_top ]; then
+  bash "$root/syn/unit_area.sh" "$reports/synth_stat.txt" "$top" || fail=1
+fi
 exit $fail

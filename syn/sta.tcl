@@ -51,16 +51,26 @@ foreach corner {slow fast} {
       }
       set name [get_name $target]
       set slack [$path_end slack]
-      if {![dict exists $worst $name] || $slack < [dict get $worst $name]} {
-        dict set worst $name $slack
+      set kind [expr {[$path_end is_path_delay] ? "crossing" : "clock"}]
+      foreach key [list "slack $name" "$kind $name"] {
+        if {![dict exists $worst $key] || $slack < [dict get $worst $key]} {
+          dict set worst $key $slack
+        }
       }
     }
-    foreach clock [all_clocks] {
-      set name [get_name $clock]
-      if {[dict exists $worst $name]} {
-        puts [format "slack %s %s %s %.3f" $corner $check $name [expr {[dict get $worst $name] * 1e9}]]
-      } else {
-        puts "slack $corner $check $name none"
+
+    # worst of all paths, then of the paths timed by their clock alone and of
+    # the crossings with a max or min delay
+    foreach kind {slack clock crossing} {
+      foreach clock [all_clocks] {
+        set key "$kind [get_name $clock]"
+        set name [get_name $clock]
+        if {[dict exists $worst $key]} {
+          puts [format "%s %s %s %s %.3f" $kind $corner $check $name \
+                  [expr {[dict get $worst $key] * 1e9}]]
+        } else {
+          puts "$kind $corner $check $name none"
+        }
       }
     }
   }
