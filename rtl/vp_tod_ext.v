@@ -25,6 +25,13 @@ module vp_tod_ext (
   localparam [VP_NS_W-1:0] WINDOW_NS = 30'd400;
   localparam [SUB_W:0] SUB_PER_SEC = 47'd65536000000000;
   localparam [SUB_W:0] SYNC_LATENCY_SUB = 47'd2097152;
+  localparam integer STEP_NS_W = VP_NS_W - 4;
+  localparam integer PRODUCT_W = 2 * STEP_NS_W;
+  localparam integer RECIP_SHIFT = 30;
+  localparam integer QUOT_W = 22;
+  localparam [STEP_NS_W-1:0] RECIPROCAL_25 = 26'd42949673;
+  localparam [VP_NS_W-1:0] TWO_WINDOWS_NS = 30'd800;
+  localparam [VP_NS_W-1:0] LAST_STEP_NS = 30'd999999200;
 
   input wire clk_ref_i;
   input wire rst_ref_n_i;
@@ -62,6 +69,13 @@ module vp_tod_ext (
   wire                      window_done;
   wire [         VP_NS_W:0] boundary_next;
   wire [     PATTERN_W-1:0] shift_next;
+
+  reg  [        QUOT_W-1:0] step_quot_r;
+  reg                       step_load_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     PRODUCT_W-1:0] step_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       VP_NS_W-1:0] step_boundary;
 
   // external pps edge
   // a reset level of one keeps an input already high at reset from counting
@@ -127,12 +141,37 @@ module vp_tod_ext (
   assign boundary_next = {1'b0, boundary_ns_r} + {1'b0, WINDOW_NS};
   assign shift_next = {level_sync, shift_r};
 
+  // boundary after a step
+  // ns / 400 is taken as (ns >> 4) x ceil(2^30 / 25) >> 30, which is exact for
+  // every ns below 10^9
+  assign step_product = {{STEP_NS_W{1'b0}}, tod_sub_i[SUB_W-1:VP_FRAC_W+4]}
+      * {{STEP_NS_W{1'b0}}, RECIPROCAL_25};
+  assign step_boundary = {step_quot_r, 8'd0} + {1'b0, step_quot_r, 7'd0}
+      + {4'd0, step_quot_r, 4'd0} + TWO_WINDOWS_NS;
+
+  // the step leaves the second mode set until the boundary loads a cycle
+  // later, and the time cannot reach that boundary any sooner
+  always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
+    if (!rst_ref_n_i) begin
+      step_quot_r <= {QUOT_W{1'b0}};
+      step_load_r <= 1'b0;
+    end else begin
+      step_load_r <= stepped_i && (tod_sub_i[SUB_W-1:VP_FRAC_W] < LAST_STEP_NS);
+      if (stepped_i) begin
+        step_quot_r <= step_product[RECIP_SHIFT+QUOT_W-1:RECIP_SHIFT];
+      end
+    end
+  end
+
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
       boundary_ns_r     <= {VP_NS_W{1'b0}};
       boundary_second_r <= 1'b0;
     end else if (stepped_i) begin
       boundary_second_r <= 1'b1;
+    end else if (step_load_r) begin
+      boundary_ns_r     <= step_boundary;
+      boundary_second_r <= 1'b0;
     end else if (boundary_hit) begin
       if (boundary_second_r) begin
         boundary_ns_r     <= WINDOW_NS;

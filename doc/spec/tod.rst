@@ -156,8 +156,14 @@ until the next one. Because 16 ns and 100 ns share only 4 ns, the 25 bits
 fall in 25 different 4 ns slots of the 100 ns period.
 
 A boundary reached before the current window has its 25th sample starts no
-window. A step or set drops the window in progress, and the next boundary is
-then the next whole second that the running time reaches. After reset the
+window. A step or set drops the window in progress. With ``n`` the
+nanoseconds of the new time, the next boundary is then
+``400 x (floor(n / 400) + 2)`` ns of the same second, which is the first
+boundary more than 400 ns after the new time. When this value would reach
+10^9 (``n`` at or above 999 999 200), the next boundary is the next whole
+second, even if that is less than 400 ns away. The margin of one window
+leaves two cycles to compute the boundary, in which the time advances by less
+than 48 ns. After reset the
 first window starts in the first cycle (T = 0).
 
 Build without external reference
