@@ -159,6 +159,15 @@ module tb_tod;
   longint m_pps_count;
   bit model_on = 1'b0;
 
+  // window model: next boundary, last sample cycle of the current window, and
+  // the start cycles of windows whose pattern is still to come
+  longint w_sec;
+  longint w_ns;
+  longint w_last;
+  longint w_starts[$];
+  longint w_step_cycle;
+  longint w_step_ns;
+
   // bookkeeping
   longint cycle = 0;
   longint errors = 0;
@@ -173,6 +182,10 @@ module tb_tod;
   longint last_window = -1;
   longint max_cycles = 2000000;
   longint ext_pps_expect_cycle = -1;
+  longint windows_seen = 0;
+  longint step_windows = 0;
+  longint step_windows_second = 0;
+  longint step_window_max_cycles = 0;
   longint level_phase_ps = 3300;
   bit ext10_check = 1'b1;
 
@@ -240,6 +253,67 @@ module tb_tod;
     $error("cycle %0d: %s", cycle, what);
   endtask
 
+  // next boundary after a step or set whose new time has ns in the second
+  function automatic longint step_boundary_ns(longint ns);
+    longint boundary;
+    boundary = 400 * (ns / 400 + 2);
+    if (boundary >= NS_PER_SEC) boundary = NS_PER_SEC;
+    return boundary;
+  endfunction
+
+  // windows of the cycle now ending, whose time is m_sec.m_sub
+  task automatic window_cycle();
+    longint ns;
+    longint sec_ahead;
+    bit expect_valid;
+    ns = m_sub >> 16;
+
+    expect_valid = (w_starts.size() != 0 && w_starts[0] == cycle - 26);
+    if (ext10_valid != expect_valid)
+      fail($sformatf("pattern valid %0b expected %0b", ext10_valid, expect_valid));
+    if (expect_valid) void'(w_starts.pop_front());
+
+    if (m_stepped) begin
+      // the window in progress is dropped, its pattern never shows
+      while (w_starts.size() != 0 && w_starts[$] >= cycle - 25) void'(w_starts.pop_back());
+      w_last = cycle;
+      w_sec = m_sec;
+      w_ns = step_boundary_ns(ns);
+      if (w_ns == NS_PER_SEC) begin
+        w_sec = mask48(m_sec + 1);
+        w_ns  = 0;
+      end
+      if (!(w_ns > ns + 400 || (w_ns == 0 && ns >= 999_999_200)))
+        fail($sformatf("boundary %0d ns after a step to %0d ns", w_ns, ns));
+      w_step_cycle = cycle;
+      w_step_ns = ns;
+      return;
+    end
+
+    sec_ahead = sext48(m_sec - w_sec);
+    if (sec_ahead > 0 || (sec_ahead == 0 && ns >= w_ns)) begin
+      if (sec_ahead > 1 || (sec_ahead == 1 && ns >= 400))
+        fail($sformatf("time %0d.%0d passed the boundary %0d.%0d", m_sec, ns, w_sec, w_ns));
+      if (cycle > w_last) begin
+        w_starts.push_back(cycle);
+        w_last = cycle + 24;
+        windows_seen++;
+        if (w_step_cycle >= 0) begin
+          step_windows++;
+          if (w_ns == 0) step_windows_second++;
+          if (cycle - w_step_cycle > step_window_max_cycles)
+            step_window_max_cycles = cycle - w_step_cycle;
+        end
+      end
+      w_step_cycle = -1;
+      w_ns += 400;
+      if (w_ns == NS_PER_SEC) begin
+        w_sec = mask48(w_sec + 1);
+        w_ns  = 0;
+      end
+    end
+  endtask
+
   // compare, then advance the model by one cycle
   always @(posedge clk) begin
     if (rst_n && model_on) begin
@@ -271,6 +345,7 @@ module tb_tod;
       pps_events += pps_evt;
       steps_seen += stepped;
       acks_seen += srv_ack;
+      window_cycle();
 
       // apply the oldest waiting request
       apply = (m_queue.size() != 0);
@@ -453,6 +528,12 @@ module tb_tod;
     m_pps = 0;
     m_pps_evt = 0;
     m_pps_count = 0;
+    w_sec = 0;
+    w_ns = 0;
+    w_last = -1;
+    w_starts.delete();
+    w_step_cycle = -1;
+    w_step_ns = 0;
     model_on = 1'b1;
   endtask
 
@@ -730,6 +811,79 @@ module tb_tod;
     expect_count("10 MHz patterns", patterns_seen - first_count, 20, 40);
   endtask
 
+  // window restart after sets and steps, at every trim extreme
+  task automatic test_ext_step();
+    longint first_windows;
+    longint first_second;
+    longint first_started;
+    longint set_ns[] = '{123_456_789, 400_000_000, 399_999_999, 999_999_199, 999_999_200,
+                         999_999_599, 999_999_600, 999_999_990, 0, 999_998_801};
+    longint trims[] = '{0, 524287, -524288};
+    first_windows = step_windows;
+    first_second  = step_windows_second;
+
+    foreach (trims[t]) begin
+      cfg_trim = trims[t][31:0];
+      cycles(4);
+      foreach (set_ns[i]) begin
+        do_set(600 + i, set_ns[i]);
+        cycles(120);
+      end
+
+      // steps that land near the end of a second, forward and backward
+      do_set(620, 999_990_000);
+      cycles(5);
+      do_step(0, 65536 * 9_500);
+      cycles(120);
+      do_set(621, 100);
+      cycles(3);
+      do_step(0, -65536 * 500);
+      cycles(120);
+      do_set(622, 999_999_000);
+      cycles(3);
+      do_step(1, 65536 * 700 + 12345);
+      cycles(120);
+
+      // a step inside a window, and steps one and two cycles apart
+      do_set(630, 5_000);
+      first_started = windows_seen;
+      wait (windows_seen != first_started);
+      cycles(10);
+      do_step(0, 65536 * 1_234);
+      cycles(120);
+      do_set(631, 999_999_500);
+      do_step(0, -65536 * 300_000);
+      cycles(120);
+      do_set(632, 333_333_333);
+      cycles(1);
+      do_step(0, 65536 * 666_666_000);
+      cycles(120);
+
+      // set, software step and servo step applied in three consecutive cycles
+      sw_set = 1'b1;
+      sw_set_sec = 48'd640;
+      sw_set_ns = 30'd999_999_900;
+      sw_step = 1'b1;
+      sw_step_sec = 48'd0;
+      sw_step_sub = 48'd65536 * 250;
+      srv_req = 1'b1;
+      srv_sec = 48'd0;
+      srv_sub = -48'sd65536 * 700;
+      cycles(1);
+      sw_set  = 1'b0;
+      sw_step = 1'b0;
+      wait (!srv_req);
+      cycles(120);
+    end
+    cfg_trim = '0;
+
+    expect_count("windows after a step or set", step_windows - first_windows, 54, 54);
+    expect_count("of them at the whole second", step_windows_second - first_second, 27, 27);
+    $display("windows after steps: %0d, %0d at the whole second, at most %0d cycles after the step",
+             step_windows - first_windows, step_windows_second - first_second,
+             step_window_max_cycles);
+  endtask
+
   task automatic test_random(int count);
     for (int i = 0; i < count; i++) begin
       int choice;
@@ -787,6 +941,7 @@ module tb_tod;
       test_ext10(51900);
       test_ext10(88700);
     end
+    if (test == "ext_step" || test == "all") test_ext_step();
     if (test == "random" || test == "all") test_random(3000);
     if (test == "reset") begin
       do_set(9, 999_999_990);
@@ -799,8 +954,8 @@ module tb_tod;
 
     cycles(10);
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
-    $display("PASS tod %s: %0d cycles, %0d steps, %0d pps events, %0d patterns, %0d stamps",
-             test, cycle, steps_seen, pps_events, patterns_seen, pps_stamps_seen);
+    $display("PASS tod %s: %0d cycles, %0d steps, %0d pps events, %0d patterns, %0d stamps, %0d windows",
+             test, cycle, steps_seen, pps_events, patterns_seen, pps_stamps_seen, windows_seen);
     $finish;
   end
 
