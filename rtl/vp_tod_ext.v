@@ -25,12 +25,12 @@ module vp_tod_ext (
   localparam [VP_NS_W-1:0] WINDOW_NS = 30'd400;
   localparam [SUB_W:0] SUB_PER_SEC = 47'd65536000000000;
   localparam [SUB_W:0] SYNC_LATENCY_SUB = 47'd2097152;
-  localparam integer STEP_NS_W = VP_NS_W - 4;
-  localparam integer PRODUCT_W = 2 * STEP_NS_W;
-  localparam integer RECIP_SHIFT = 30;
-  localparam integer QUOT_W = 22;
-  localparam [STEP_NS_W-1:0] RECIPROCAL_25 = 26'd42949673;
-  localparam [VP_NS_W-1:0] TWO_WINDOWS_NS = 30'd800;
+  localparam integer REMAINDER_W = 5;
+  localparam integer OFFSET_W = 6;
+  localparam integer DIGIT_COUNT_W = 4;
+  localparam [DIGIT_COUNT_W-1:0] STEP_DIGITS = 4'd13;
+  localparam [REMAINDER_W:0] TWENTY_FIVE = 6'd25;
+  localparam [OFFSET_W-1:0] TWO_WINDOWS_SIXTEENTHS = 6'd50;
   localparam [VP_NS_W-1:0] LAST_STEP_NS = 30'd999999200;
 
   input wire clk_ref_i;
@@ -70,12 +70,11 @@ module vp_tod_ext (
   wire [         VP_NS_W:0] boundary_next;
   wire [     PATTERN_W-1:0] shift_next;
 
-  reg  [        QUOT_W-1:0] step_quot_r;
-  reg                       step_load_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     PRODUCT_W-1:0] step_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [       VP_NS_W-1:0] step_boundary;
+  reg  [ DIGIT_COUNT_W-1:0] step_count_r;
+  reg  [   REMAINDER_W-1:0] step_remainder_r;
+  wire [               1:0] step_digit;
+  wire [   REMAINDER_W-1:0] step_remainder_next;
+  wire [      OFFSET_W-1:0] step_offset;
 
   // external pps edge
   // a reset level of one keeps an input already high at reset from counting
@@ -142,24 +141,38 @@ module vp_tod_ext (
   assign shift_next = {level_sync, shift_r};
 
   // boundary after a step
-  // ns / 400 is taken as (ns >> 4) x ceil(2^30 / 25) >> 30, which is exact for
-  // every ns below 10^9
-  assign step_product = {{STEP_NS_W{1'b0}}, tod_sub_i[SUB_W-1:VP_FRAC_W+4]}
-      * {{STEP_NS_W{1'b0}}, RECIPROCAL_25};
-  assign step_boundary = {step_quot_r, 8'd0} + {1'b0, step_quot_r, 7'd0}
-      + {4'd0, step_quot_r, 4'd0} + TWO_WINDOWS_NS;
+  // boundary_ns_r keeps the new ns rounded down to 16 ns while the second mode
+  // covers the computation. Two bits per cycle give x = ns / 16 modulo 25, and
+  // the boundary is then (x - x mod 25 + 50) x 16 ns. It loads 13 cycles after
+  // the step, before the time can reach it.
+  function automatic [REMAINDER_W-1:0] mod25_shift(input [REMAINDER_W-1:0] remainder, input in_bit);
+    reg [REMAINDER_W:0] shifted;
+    begin
+      shifted = {remainder, in_bit};
+      if (shifted >= TWENTY_FIVE) begin
+        shifted = shifted - TWENTY_FIVE;
+      end
+      mod25_shift = shifted[REMAINDER_W-1:0];
+    end
+  endfunction
 
-  // the step leaves the second mode set until the boundary loads a cycle
-  // later, and the time cannot reach that boundary any sooner
+  assign step_digit = boundary_ns_r[{step_count_r, 1'b0}+2+:2];
+  assign step_remainder_next = mod25_shift(
+      mod25_shift(step_remainder_r, step_digit[1]), step_digit[0]
+  );
+  assign step_offset = TWO_WINDOWS_SIXTEENTHS - {1'b0, step_remainder_next};
+
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
-      step_quot_r <= {QUOT_W{1'b0}};
-      step_load_r <= 1'b0;
-    end else begin
-      step_load_r <= stepped_i && (tod_sub_i[SUB_W-1:VP_FRAC_W] < LAST_STEP_NS);
-      if (stepped_i) begin
-        step_quot_r <= step_product[RECIP_SHIFT+QUOT_W-1:RECIP_SHIFT];
-      end
+      step_count_r     <= {DIGIT_COUNT_W{1'b0}};
+      step_remainder_r <= {REMAINDER_W{1'b0}};
+    end else if (stepped_i) begin
+      step_count_r     <= (tod_sub_i[SUB_W-1:VP_FRAC_W] < LAST_STEP_NS) ? STEP_DIGITS
+          : {DIGIT_COUNT_W{1'b0}};
+      step_remainder_r <= {REMAINDER_W{1'b0}};
+    end else if (step_count_r != {DIGIT_COUNT_W{1'b0}}) begin
+      step_count_r     <= step_count_r - 1'b1;
+      step_remainder_r <= step_remainder_next;
     end
   end
 
@@ -168,9 +181,10 @@ module vp_tod_ext (
       boundary_ns_r     <= {VP_NS_W{1'b0}};
       boundary_second_r <= 1'b0;
     end else if (stepped_i) begin
+      boundary_ns_r     <= {tod_sub_i[SUB_W-1:VP_FRAC_W+4], 4'd0};
       boundary_second_r <= 1'b1;
-    end else if (step_load_r) begin
-      boundary_ns_r     <= step_boundary;
+    end else if (step_count_r == {{(DIGIT_COUNT_W - 1) {1'b0}}, 1'b1}) begin
+      boundary_ns_r     <= boundary_ns_r + {{(VP_NS_W - OFFSET_W - 4) {1'b0}}, step_offset, 4'd0};
       boundary_second_r <= 1'b0;
     end else if (boundary_hit) begin
       if (boundary_second_r) begin

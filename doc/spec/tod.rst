@@ -162,9 +162,9 @@ nanoseconds of the new time, the next boundary is then
 boundary more than 400 ns after the new time. When this value would reach
 10^9 (``n`` at or above 999 999 200), the next boundary is the next whole
 second, even if that is less than 400 ns away. The margin of one window
-leaves two cycles to compute the boundary, in which the time advances by less
-than 48 ns. After reset the
-first window starts in the first cycle (T = 0).
+covers the 13 cycles that the boundary takes to compute, in which the time
+advances by less than 320 ns. After reset the first window starts in the
+first cycle (T = 0).
 
 Build without external reference
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
