@@ -1,3 +1,34 @@
+package vp_invariant_pkg;
+
+  localparam longint SUB_PER_SEC = 64'd1_000_000_000 * 64'd65536;
+  localparam longint INC_MIN = 64'd1 << 19;
+  localparam longint INC_MAX = 64'd3 << 19;
+
+  // from one time to the next, counted forward modulo 2^48 seconds
+  function automatic logic signed [127:0] tod_forward(input logic signed [127:0] from,
+                                                      input logic signed [127:0] to);
+    logic signed [127:0] modulus;
+    logic signed [127:0] result;
+    modulus = $signed({64'd0, SUB_PER_SEC}) * (128'sd1 <<< 48);
+    result  = (to - from) % modulus;
+    if (result < 0) result = result + modulus;
+    return result;
+  endfunction
+
+  // A move to a smaller time is legal only as the wrap of the seconds by less than
+  // the largest increment. A move to a larger time that is more than half the
+  // range goes backward through the wrap and is not legal either.
+  function automatic bit tod_no_backward(input logic signed [127:0] from,
+                                         input logic signed [127:0] to);
+    logic signed [127:0] forward;
+    forward = tod_forward(from, to);
+    if (forward == 0) return 1'b0;
+    if (to > from) return forward < $signed({64'd0, SUB_PER_SEC}) * (128'sd1 <<< 47);
+    return forward < INC_MAX;
+  endfunction
+
+endpackage
+
 // time of day invariant
 module vp_tod_invariant_checker (
     input wire        clk_i,
@@ -19,9 +50,8 @@ module vp_tod_invariant_checker (
     input wire [47:0] sw_step_sub_i
 );
 
-  localparam longint SUB_PER_SEC = 64'd1_000_000_000 * 64'd65536;
-  localparam longint INC_MIN = 64'd1 << 19;
-  localparam longint INC_MAX = 64'd3 << 19;
+  import vp_invariant_pkg::*;
+
   localparam int MAX_LATENCY = 4;
 
   typedef enum int {
@@ -132,7 +162,7 @@ module vp_tod_invariant_checker (
       end else begin
         if (srv_step_ack_i) $error("tod: servo acknowledge without a new time");
         if (last_valid) begin
-          delta = time_now - time_last;
+          delta = tod_forward(time_last, time_now);
           if (delta < INC_MIN || delta >= INC_MAX)
             $error(
                 "tod: time moved by %0d units with no step (from %0d.%09d to %0d.%09d)",
@@ -193,7 +223,7 @@ module vp_tod_invariant_checker (
 
   property p_no_backward_time;
     @(posedge clk_i) disable iff (!rst_n_i || !armed)
-      (last_valid && !tod_stepped_i) |-> (time_now > time_last);
+      (last_valid && !tod_stepped_i) |-> tod_no_backward(time_last, time_now);
   endproperty
 
   a_ns_below_second :
