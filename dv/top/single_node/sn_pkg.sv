@@ -68,6 +68,17 @@ package sn_pkg;
         wide_t'(ts[15:0]);
   endfunction
 
+  // a - b with the seconds taken modulo 2^48, as a signed count
+  function automatic wide_t ts_diff(input logic [93:0] a, input logic [93:0] b);
+    wide_t range;
+    wide_t d;
+    range = wide_t'(UNITS_PER_SEC) <<< 48;
+    d = (ts_units(a) - ts_units(b)) % range;
+    if (d < 0) d += range;
+    if (d >= range / 2) d -= range;
+    return d;
+  endfunction
+
   function automatic logic [93:0] units_ts(input wide_t count);
     wide_t sec;
     wide_t sub;
@@ -171,6 +182,7 @@ package sn_pkg;
     longint             delay_ms;
     longint             delay_sm;
     longint             t4_glitch;
+    int                 trim;
     int                 injected          [F_KINDS];
     longint             cf_sync_max;
     longint             sync_cf[int];
@@ -194,6 +206,7 @@ package sn_pkg;
       delay_ms = DELAY_MS;
       delay_sm = DELAY_SM;
       t4_glitch = 0;
+      trim = 0;
       foreach (injected[i]) injected[i] = 0;
     endfunction
 
@@ -208,8 +221,15 @@ package sn_pkg;
       return low + int'(rnd() % unsigned'(high - low + 1));
     endfunction
 
+    // the master's time runs at the rate its trim gives, as its calibration TLV says
     function wide_t master_units(input longint t_ps);
-      return master_base + ps_units(t_ps);
+      return master_base + ps_units(t_ps) + ps_units(t_ps) * wide_t'(trim) / (wide_t'(1) <<< 20);
+    endfunction
+
+    // a new rate from now on, with no jump of the master time
+    function void set_trim(input longint now_ps, input int value);
+      master_base += ps_units(now_ps) * wide_t'(trim - value) / (wide_t'(1) <<< 20);
+      trim = value;
     endfunction
 
     // frame without fcs, padded to 60 octets unless asked not to
@@ -352,7 +372,7 @@ package sn_pkg;
       vpm_msg_set(ID_PEER, VPM_TLV_SLIDE, MASTER_SLIDE);
       vpm_msg_set(ID_PEER, VPM_TLV_TX_DELAY, MASTER_DTX);
       vpm_msg_set(ID_PEER, VPM_TLV_RX_DELAY, MASTER_DRX);
-      vpm_msg_set(ID_PEER, VPM_TLV_TRIM, 0);
+      vpm_msg_set(ID_PEER, VPM_TLV_TRIM, longint'(trim));
       f = queue_built(VP_MSG_SIGNALING, sig_seq, fault);
       sig_seq++;
     endfunction

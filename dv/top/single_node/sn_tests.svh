@@ -387,6 +387,95 @@
     if (model_coarse != 6) fail($sformatf("%0d coarse discards, expected 6", model_coarse));
   endtask
 
+  function automatic longint increment_of(input int own, input int peer);
+    longint trim;
+    trim = longint'(own) + longint'(peer);
+    if (trim > (64'sd1 <<< 19) - 1) trim = (64'sd1 <<< 19) - 1;
+    if (trim < -(64'sd1 <<< 19)) trim = -(64'sd1 <<< 19);
+    return (64'sd1 <<< 20) + trim;
+  endfunction
+
+  // records calibrated with the own trim and the master's trim from its TLV, which
+  // also sets the master's rate, so the plant's delay and offset still hold
+  task automatic test_trim();
+    int own  [4] = '{0, 3, 3, -6};
+    int peer [4] = '{-37, -37, 52, 52};
+    int released_before;
+    m.trim = peer[0];
+    tod_inc_next = increment_of(0, peer[0]);
+    bring_up();
+    wait_idle();
+    wait_cycles(50);
+    for (int phase = 0; phase < 4; phase++) begin
+      if (peer[phase] != m.trim) begin
+        m.set_trim($time, peer[phase]);
+        tod_inc_next = increment_of(own_trim, peer[phase]);
+        send_signaling();
+        wait_idle();
+        wait_cycles(50);
+      end
+      if (own[phase] != own_trim) begin
+        apb_write(VP_REG_TRIM, own[phase]);
+        own_trim = own[phase];
+        tod_inc_next = increment_of(own_trim, m.trim);
+      end
+      wait_cycles(20);
+      if (tod_inc_units != tod_inc_next)
+        fail($sformatf("time of day increment %0d, trims %0d and %0d give %0d", tod_inc_units,
+                       own_trim, m.trim, tod_inc_next));
+      released_before = records_seen;
+      for (int k = 0; k < 12; k++) exchange(k + 1, 1'b0);
+      drain();
+      $display("own trim %0d, master trim %0d: %0d records", own_trim, m.trim,
+               records_seen - released_before);
+      if (records_seen - released_before < 8)
+        fail($sformatf("%0d records with own trim %0d and master trim %0d", records_seen - released_before,
+                       own_trim, m.trim));
+    end
+    check_counters();
+  endtask
+
+  localparam wide_t NS = wide_t'(UNITS_PER_NS);
+  localparam wide_t SEC = wide_t'(UNITS_PER_SEC);
+  localparam wide_t RANGE = SEC <<< 48;
+
+  function automatic void rule_case(input string name, input wide_t from, input wide_t to,
+                                    input bit legal);
+    if (vp_invariant_pkg::tod_no_backward(from, to) != legal)
+      fail($sformatf("checker rule: %s judged %s", name, legal ? "backward" : "legal"));
+  endfunction
+
+  // the seconds wrap from 2^48 - 1 to 0 by the increment alone
+  task automatic test_tod_wrap();
+    longint        shown;
+    logic   [93:0] last_before;
+    logic   [93:0] first_after;
+    power_on();
+    wait_cycles(300);
+    for (int k = 0; k < 4; k++) begin
+      set_slave_time(64'hFFFF_FFFF_FFFF, 1_000_000_000 - 1000 + k * 2, shown);
+      wait_cycles(120);
+      last_before = tod_hist[(shown+62)%HIST];
+      first_after = tod_hist[(shown+63)%HIST];
+      if (last_before != {48'hFFFF_FFFF_FFFF, 30'(999_999_992 + k * 2), 16'd0} ||
+          first_after != {48'd0, 30'(8 + k * 2), 16'd0})
+        fail($sformatf("time of day %0h then %0h across the wrap of the seconds", last_before,
+                       first_after));
+    end
+    $display("the seconds wrapped 4 times by the increment");
+
+    // the invariant checker's rule on moves that the design does not make
+    rule_case("wrap by 16 ns", RANGE - 8 * NS, 8 * NS, 1'b1);
+    rule_case("wrap by one unit", RANGE - 1, 0, 1'b1);
+    rule_case("wrap by 28 ns", RANGE - 8 * NS, 20 * NS, 1'b0);
+    rule_case("forward by 16 ns", 5 * SEC, 5 * SEC + 16 * NS, 1'b1);
+    rule_case("back by one unit", 5 * SEC, 5 * SEC - 1, 1'b0);
+    rule_case("no move", 5 * SEC, 5 * SEC, 1'b0);
+    rule_case("back by 16 ns through the wrap", 8 * NS, RANGE - 8 * NS, 1'b0);
+    rule_case("back by one unit through the wrap", 0, RANGE - 1, 1'b0);
+    rule_case("back by 2^47 s - 1 unit through the wrap", 0, (RANGE >>> 1) + 1, 1'b0);
+    rule_case("back from 2^48 - 1 s to 0 s", RANGE - SEC, 0, 1'b0);
+  endtask
 
   initial begin
     longint master_sec;
@@ -412,6 +501,8 @@
       "dup_ooo": test_dup_ooo();
       "restart": test_restart();
       "coarse_t4": test_coarse_t4();
+      "tod_wrap": test_tod_wrap();
+      "trim": test_trim();
       "regs_reset": test_regs_reset();
       "noapb": test_noapb();
       "pslverr": test_pslverr();

@@ -303,6 +303,9 @@ module tb_single_node;
   localparam int HIST = 8192;
   logic   [93:0] tod_hist              [HIST];
   bit            tod_check_on = 1'b1;
+  longint        tod_inc_units = 16 * UNITS_PER_NS;
+  longint        tod_inc_next = 16 * UNITS_PER_NS;
+  int            own_trim = 0;
   longint        tod_steps_seen = 0;
   longint        last_step_n = -1;
   longint        pps_cycles            [   $];
@@ -330,11 +333,12 @@ module tb_single_node;
     if (!u_top.rst_ref_n) begin
       tod_last_valid = 1'b0;
     end else begin
-      if (tod_check_on && tod_last_valid && !u_top.tod_stepped && ts_units(
-              now
-          ) - ts_units(
-              tod_last
-          ) != 16 * UNITS_PER_NS)
+      // a trim change shows once, as the switch to the next increment
+      if (tod_check_on && tod_last_valid && !u_top.tod_stepped &&
+          ts_diff(now, tod_last) == tod_inc_next)
+        tod_inc_units = tod_inc_next;
+      else if (tod_check_on && tod_last_valid && !u_top.tod_stepped &&
+               ts_diff(now, tod_last) != tod_inc_units)
         fail($sformatf("time of day moved from %0h to %0h in one cycle", tod_last, now));
       if (now[45:16] >= 30'd1_000_000_000) fail($sformatf("time of day ns out of range: %0h", now));
       tod_last = now;
@@ -728,6 +732,7 @@ module tb_single_node;
     sn_result x;
     int       valid;
     x = new();
+    vpm_cal_trim(ID_DUT, 0, own_trim, m.trim, 1);
     valid = vpm_cal_record(
         ID_DUT,
         int'(cfg_dtx),
