@@ -81,6 +81,16 @@ module tb_stamp;
   int            load_small;
   int            load_beats;
   int            min_loads;
+  int            pull;
+  int            ramp;
+  int            ramp_beats;
+  int            ramp_steps;
+  int            cancel;
+  int            cancel_at;
+  int            cancel_len;
+  int            cancel_every;
+  int            cancel_pair;
+  int            remote;
   longint        max_cycles;
 
   // random numbers
@@ -142,14 +152,40 @@ module tb_stamp;
     end
   end
 
+  // With pull set, the local VCXO follows the local code at 50 ppm per 32768 codes
+  // from the code of pull_base on. The bench keeps the ref clock ideal, so the rx
+  // clock moves the other way instead, which gives the same phase in ref time.
+  localparam real PULL_PPM = 50.0;
+  // With remote set, the code goes to the far node's VCXO instead, so the rx clock
+  // moves as a master sees a slave move and the local code, and with it F5, stays.
+  bit  pull_on = 1'b0;
+  int  pull_base = 0;
+  int  remote_code = 0;
+
+  function automatic int pull_code();
+    return remote ? remote_code : int'(u_top.u_osc.loc_last_o);
+  endfunction
+
+  function automatic real rx_ppm_now();
+    if (!pull_on) return rx_ppm;
+    if (remote) return rx_ppm + PULL_PPM * real'(remote_code - pull_base) / 32768.0;
+    return rx_ppm - PULL_PPM * real'(int'(u_top.u_osc.loc_last_o) - pull_base) / 32768.0;
+  endfunction
+
+  task automatic load_code(input int code);
+    if (remote) remote_code = code;
+    else apb_write(VP_REG_MAN_LOC, 32'(code));
+  endtask
+
   // rx edges carry their own jitter, and the bench keeps the time of each
   initial begin : rx_gen
     longint k;
     real    base;
     wait (clocks_on);
     k = 0;
+    base = rx_first_fs;
     forever begin
-      base = rx_first_fs + real'(k) * rx_period_fs;
+      if (!pull) base = rx_first_fs + real'(k) * rx_period_fs;
       wait_until(base + gauss(jitter_ps * 1000.0));
       rx_edge_fs[k] = longint'($time);
       if (rx_edge_fs.exists(k - 256)) rx_edge_fs.delete(k - 256);
@@ -157,6 +193,7 @@ module tb_stamp;
       clk_rx  = 1'b1;
       wait_until(base + rx_period_fs / 2.0);
       clk_rx = 1'b0;
+      if (pull) base += real'(REF_PERIOD_FS) / (1.0 + rx_ppm_now() * 1.0e-6);
       k++;
     end
   end
@@ -438,6 +475,10 @@ module tb_stamp;
   int     h_step          [HIST];
   int     h_f3            [HIST];
   bit     h_blind         [HIST];
+  bit     h_exposed       [HIST];
+  bit     exposed = 1'b0;
+  bit     exposed_ending = 1'b0;
+  bit     cancel_on = 1'b0;
   int     pred_fine = 0;
   int     pred_sel = 0;
   int     pred_phase = 0;
@@ -450,6 +491,7 @@ module tb_stamp;
   longint calm_falls = 0;
   int     calm_last = 0;
   int     code_last = -1;
+  int     pull_last = -1;
   longint big_loads = 0;
   longint small_loads = 0;
 
@@ -517,6 +559,16 @@ module tb_stamp;
       if (loc_last - code_last > STAMP_STEP || code_last - loc_last > STAMP_STEP) big_loads++;
       else small_loads++;
     end
+
+    // After a load and its return within one beat, the newest record still has the
+    // phase from before the load until the cycle after the next sample, because the
+    // stamp outputs of that cycle come from the record before the sample.
+    if (cancel_on && pull_last >= 0 && pull_code() != pull_last && pull_code() == pull_base)
+      exposed = 1'b1;
+    h_exposed[n%HIST] = exposed;
+    if (exposed_ending) exposed = 1'b0;
+    exposed_ending = u_top.u_dmtd.smp_valid_o && exposed;
+    pull_last = pull_code();
     code_last = loc_last;
 
     // the model takes the values of this cycle
@@ -572,6 +624,9 @@ module tb_stamp;
   longint fine_after_first = 0;
   wide_t  worst_fine = 0;
   wide_t  worst_coarse = 0;
+  longint exposed_fine = 0;
+  wide_t  worst_exposed = 0;
+  wide_t  worst_unexposed = 0;
   wide_t  fine_bound;
   int     phase_bins           [16];
 
@@ -612,6 +667,7 @@ module tb_stamp;
     longint            latch_n;
     int                c;
     bit                matched;
+    bit                matched_exposed;
     wide_t             truth;
     wide_t             err;
     wide_t             allowance;
@@ -640,6 +696,7 @@ module tb_stamp;
         // that falls on it
         capture_cycles(t_change, rise, fall);
         matched = 1'b0;
+        matched_exposed = 1'b0;
         latch_n = n - 5;
         tried   = "";
         foreach (fall[a]) begin
@@ -670,6 +727,7 @@ module tb_stamp;
             };
             if (!matched && expect_ts == ts && c == int'(coarse) && n == y + 5) begin
               matched = 1'b1;
+              matched_exposed = h_exposed[y%HIST];
               latch_n = x;
               if (c && h_blind[y%HIST]) f5_stamps++;
               if (!c) fine_sel[h_sel[y%HIST]]++;
@@ -726,13 +784,17 @@ module tb_stamp;
           fine_side[phi_fs>=8_000_000]++;
           if (first_fine < 0) first_fine = stamps;
           if (wide_abs(err) > wide_abs(worst_fine)) worst_fine = err;
+          if (matched_exposed) exposed_fine++;
+          if (matched_exposed && wide_abs(err) > wide_abs(worst_exposed)) worst_exposed = err;
+          if (!matched_exposed && wide_abs(err) > wide_abs(worst_unexposed)) worst_unexposed = err;
           if (wide_abs(err) > fine_bound + allowance)
             fail($sformatf(
-                 "fine stamp %0h of frame %0d is %0d units from the true time, phase %0d ps",
+                 "fine stamp %0h of frame %0d is %0d units from the true time, phase %0d ps%s",
                  ts,
                  f.number,
                  err,
-                 phi_fs / 1000
+                 phi_fs / 1000,
+                 matched_exposed ? ", after a cancelled load" : ""
                  ));
         end
         if (first_fine >= 0) begin
@@ -759,6 +821,10 @@ module tb_stamp;
     int code_base;
     int code;
     int loads;
+    int position;
+    int direction;
+    longint step_cycles;
+    longint next_n;
 
     if (!$value$plusargs("test=%s", test)) test = "stamp";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -779,6 +845,16 @@ module tb_stamp;
     if (!$value$plusargs("load_small=%d", load_small)) load_small = 0;
     if (!$value$plusargs("load_beats=%d", load_beats)) load_beats = 10;
     if (!$value$plusargs("min_loads=%d", min_loads)) min_loads = 0;
+    if (!$value$plusargs("pull=%d", pull)) pull = 0;
+    if (!$value$plusargs("ramp=%d", ramp)) ramp = 0;
+    if (!$value$plusargs("ramp_beats=%d", ramp_beats)) ramp_beats = 4;
+    if (!$value$plusargs("ramp_steps=%d", ramp_steps)) ramp_steps = 16;
+    if (!$value$plusargs("cancel=%d", cancel)) cancel = 0;
+    if (!$value$plusargs("cancel_at=%d", cancel_at)) cancel_at = N / 16;
+    if (!$value$plusargs("cancel_len=%d", cancel_len)) cancel_len = N / 2;
+    if (!$value$plusargs("cancel_every=%d", cancel_every)) cancel_every = 4;
+    if (!$value$plusargs("cancel_pair=%d", cancel_pair)) cancel_pair = 0;
+    if (!$value$plusargs("remote=%d", remote)) remote = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'd7919);
     foreach (fine_side[i]) fine_side[i] = 0;
@@ -814,7 +890,7 @@ module tb_stamp;
     // Manual local code with no clamp or slew limit, so that a write moves it at once. The
     // servo stays enabled and its requests are ignored, because CTRL.SERVO_EN low would
     // drop the helper lock and with it every rx average.
-    if (load != 0) begin
+    if (load != 0 || ramp != 0 || cancel != 0) begin
       apb_write(VP_REG_LOC_CLAMP, 32'hFFFF_0000);
       apb_write(VP_REG_SLEW, 32'hFFFF_FFFF);
       apb_read(VP_REG_CTRL, ctrl);
@@ -856,6 +932,53 @@ module tb_stamp;
         loads++;
       end
     end
+
+    // with ramp set, the local code ramps by ramp codes per beat, up for ramp_beats
+    // beats and down again, in ramp_steps writes per beat
+    if (ramp != 0) begin
+      code_base = int'(u_top.u_osc.loc_last_o);
+      pull_base = code_base;
+      remote_code = code_base;
+      pull_on = pull != 0;
+      position = 0;
+      direction = 1;
+      step_cycles = (N + 1 + ramp_steps - 1) / ramp_steps;
+      next_n = ref_index(longint'($time)) + step_cycles;
+      while ($time + 2 * step_cycles * REF_PERIOD_FS < run_us * 1_000_000_000 - 1_000_000_000) begin
+        while (ref_index(longint'($time)) < next_n) @(posedge clk_ref);
+        next_n += step_cycles;
+        position += direction;
+        if (position == ramp_beats * ramp_steps || position == 0) direction = -direction;
+        load_code(code_base + ramp * position / ramp_steps);
+      end
+    end
+
+    // With cancel set, the local code moves by cancel codes cancel_at cycles after a
+    // sample and back cancel_len cycles later, every cancel_every beats. With
+    // cancel_pair set, the next beat does the same with -cancel, so the phase steps
+    // back and the average stays near the newest record's phase.
+    if (cancel != 0) begin
+      code_base = int'(u_top.u_osc.loc_last_o);
+      pull_base = code_base;
+      remote_code = code_base;
+      pull_on = pull != 0;
+      cancel_on = 1'b1;
+      loads = 0;
+      while ($time + longint'(cancel_every + 2) * (N + 1) * REF_PERIOD_FS <
+             run_us * 1_000_000_000 - 1_000_000_000) begin
+        repeat (cancel_every * (N + 1) - N / 2) @(posedge clk_ref);
+        for (int j = 0; j < (cancel_pair ? 2 : 1); j++) begin
+          do @(posedge clk_ref); while (!u_top.u_dmtd.smp_valid_o);
+          repeat (cancel_at) @(posedge clk_ref);
+          load_code(j == 0 ? code_base + cancel : code_base - cancel);
+          repeat (cancel_len) @(posedge clk_ref);
+          load_code(code_base);
+          loads++;
+        end
+      end
+      $display("%0d loads of %0d codes, each cancelled within one beat", loads, cancel);
+    end
+
     #(run_us * 1_000_000_000 - $time);
     frames_on = 1'b0;
     wait (frames_done);
@@ -919,6 +1042,12 @@ module tb_stamp;
     $display("calm cycles %0d, rises %0d, falls %0d", calm_cycles, calm_rises, calm_falls);
     $display("coarse stamps beyond 16 ns by the rx edges after E %0d, worst allowance %0.4f ns",
              coarse_over, units_ns(worst_allowance));
+    if (cancel != 0)
+      $display(
+          "fine stamps after a cancelled load, before the next sample %0d, worst error %0.4f ns, others %0.4f ns",
+          exposed_fine, units_ns(worst_exposed), units_ns(worst_unexposed));
+    $display("worst fine error %0.4f ns, bound %0.4f ns", units_ns(worst_fine), units_ns(
+             fine_bound));
     if (errors > 0) $fatal(1, "FAIL %s: %0d errors", test, errors);
     $display("worst coarse error %0.3f ns", units_ns(worst_coarse));
     $display("PASS %s: worst fine error %0.4f ns (bound %0.4f ns), %0d fine and %0d coarse stamps",
