@@ -223,7 +223,9 @@ module vp_tod_invariant_checker (
 
   property p_no_backward_time;
     @(posedge clk_i) disable iff (!rst_n_i || !armed)
-      (last_valid && !tod_stepped_i) |-> tod_no_backward(time_last, time_now);
+      (last_valid && !tod_stepped_i) |-> tod_no_backward(
+        time_last, time_now
+    );
   endproperty
 
   a_ns_below_second :

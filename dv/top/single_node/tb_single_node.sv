@@ -301,14 +301,14 @@ module tb_single_node;
 
   // slave time of day as sampled in every ref cycle
   localparam int HIST = 8192;
-  logic   [93:0] tod_hist              [HIST];
+  logic   [93:0] tod_hist                          [HIST];
   bit            tod_check_on = 1'b1;
   longint        tod_inc_units = 16 * UNITS_PER_NS;
   longint        tod_inc_next = 16 * UNITS_PER_NS;
   int            own_trim = 0;
   longint        tod_steps_seen = 0;
   longint        last_step_n = -1;
-  longint        pps_cycles            [   $];
+  longint        pps_cycles                        [   $];
   logic   [93:0] tod_last;
   bit            tod_last_valid = 1'b0;
 
@@ -334,11 +334,13 @@ module tb_single_node;
       tod_last_valid = 1'b0;
     end else begin
       // a trim change shows once, as the switch to the next increment
-      if (tod_check_on && tod_last_valid && !u_top.tod_stepped &&
-          ts_diff(now, tod_last) == tod_inc_next)
+      if (tod_check_on && tod_last_valid && !u_top.tod_stepped && ts_diff(
+              now, tod_last
+          ) == tod_inc_next)
         tod_inc_units = tod_inc_next;
-      else if (tod_check_on && tod_last_valid && !u_top.tod_stepped &&
-               ts_diff(now, tod_last) != tod_inc_units)
+      else if (tod_check_on && tod_last_valid && !u_top.tod_stepped && ts_diff(
+              now, tod_last
+          ) != tod_inc_units)
         fail($sformatf("time of day moved from %0h to %0h in one cycle", tod_last, now));
       if (now[45:16] >= 30'd1_000_000_000) fail($sformatf("time of day ns out of range: %0h", now));
       tod_last = now;

@@ -158,9 +158,9 @@ module tb_stamp;
   localparam real PULL_PPM = 50.0;
   // With remote set, the code goes to the far node's VCXO instead, so the rx clock
   // moves as a master sees a slave move and the local code, and with it F5, stays.
-  bit  pull_on = 1'b0;
-  int  pull_base = 0;
-  int  remote_code = 0;
+  bit pull_on = 1'b0;
+  int pull_base = 0;
+  int remote_code = 0;
 
   function automatic int pull_code();
     return remote ? remote_code : int'(u_top.u_osc.loc_last_o);
@@ -467,15 +467,15 @@ module tb_stamp;
 
   // model of the stamp phase, compared in every cycle, with its history
   localparam int HIST = 256;
-  bit     h_fine          [HIST];
-  int     h_sel           [HIST];
-  int     h_phase         [HIST];
-  int     h_epoch         [HIST];
-  int     h_link          [HIST];
-  int     h_step          [HIST];
-  int     h_f3            [HIST];
-  bit     h_blind         [HIST];
-  bit     h_exposed       [HIST];
+  bit     h_fine                [HIST];
+  int     h_sel                 [HIST];
+  int     h_phase               [HIST];
+  int     h_epoch               [HIST];
+  int     h_link                [HIST];
+  int     h_step                [HIST];
+  int     h_f3                  [HIST];
+  bit     h_blind               [HIST];
+  bit     h_exposed             [HIST];
   bit     exposed = 1'b0;
   bit     exposed_ending = 1'b0;
   bit     cancel_on = 1'b0;
@@ -657,8 +657,8 @@ module tb_stamp;
     logic       [93:0] expect_ts;
     bit                coarse;
     longint            t_change;
-    longint            rise       [$];
-    longint            fall       [$];
+    longint            rise            [$];
+    longint            fall            [$];
     longint            y;
     longint            x;
     longint            first_y;
@@ -698,7 +698,7 @@ module tb_stamp;
         matched = 1'b0;
         matched_exposed = 1'b0;
         latch_n = n - 5;
-        tried   = "";
+        tried = "";
         foreach (fall[a]) begin
           foreach (rise[b]) begin
             first_y = fall[a] < rise[b] ? fall[a] : rise[b];
@@ -1045,9 +1045,16 @@ module tb_stamp;
     if (cancel != 0)
       $display(
           "fine stamps after a cancelled load, before the next sample %0d, worst error %0.4f ns, others %0.4f ns",
-          exposed_fine, units_ns(worst_exposed), units_ns(worst_unexposed));
-    $display("worst fine error %0.4f ns, bound %0.4f ns", units_ns(worst_fine), units_ns(
-             fine_bound));
+          exposed_fine,
+          units_ns(
+              worst_exposed
+          ),
+          units_ns(
+              worst_unexposed
+          )
+      );
+    $display("worst fine error %0.4f ns, bound %0.4f ns", units_ns(worst_fine), units_ns(fine_bound
+             ));
     if (errors > 0) $fatal(1, "FAIL %s: %0d errors", test, errors);
     $display("worst coarse error %0.3f ns", units_ns(worst_coarse));
     $display("PASS %s: worst fine error %0.4f ns (bound %0.4f ns), %0d fine and %0d coarse stamps",
