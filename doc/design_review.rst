@@ -53,12 +53,12 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - high
      - The helper 20 ppm off at N = 2^14 never pulls in modulo N and can lock at half scale.
      - Wide tag counters and beat periods. Both loops pull frequency from beat periods first and ignore slips until then.
-     - ``dmtd/ppm``, ``servo/acquire_n14``; ``two_node_n14/r7`` fails (known issue)
+     - ``dmtd/ppm``, ``servo/acquire_n14``, ``two_node_n14/r7`` (``make test-long``)
    * - R8 external 10 MHz
      - medium
      - One ext sample per 25N/4 helper cycles aliases beyond 1.2 ppm, and locking modulo 4 ns leaves the second 0 to 12 ns from the external PPS.
-     - Ext frequency from beat periods, the phase loop only within 1 ppm, the 4 ns slot from the 10 MHz level pattern and the PPS picking the edge.
-     - ``servo_smoke/master_ext_plus20``, ``servo/master_align_n14``; ``two_node/r8_ext`` and ``r8_restart`` fail on relock (known issue)
+     - Ext frequency from beat periods, the phase loop only within 1 ppm, the 4 ns slot from the 10 MHz level pattern and the PPS picking the edge. After a step the 10 MHz windows resume on the 400 ns grid within 800 ns, so a relock does not wait for the next whole second.
+     - ``servo_smoke/master_ext_plus20``, ``servo/master_align_n14``; ``tod/ext_step``, ``two_node/r8_ext``, ``two_node/r8_restart``
    * - R9 coarse alignment
      - high
      - With every stamp coarse no record is released, and allowing coarse stamps gives +/-24 ns.
