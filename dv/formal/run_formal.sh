@@ -1,13 +1,23 @@
 #!/usr/bin/env bash
-# usage: dv/formal/run_formal.sh [PROOF[:TASK]...]
+# usage: dv/formal/run_formal.sh [--list | --task | --report] [PROOF[:TASK]...]
 # runs every task of every dv/formal/*/*.sby with sby into
 # build/formal/PROOF/TASK, VP_FORMAL_JOBS at a time and each within
 # VP_FORMAL_TIMEOUT seconds. A task passes only when sby leaves a status file
 # that reads PASS. Tasks named in dv/formal/known_failures are reported as
 # XFAIL when they fail and do not fail the run.
+# --list prints the selected tasks, --task runs them without the report and
+# --report only reports them, so dv/run_all can run the tasks from its pool.
 set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
+
+step=all
+case "${1:-}" in
+  --list | --task | --report)
+    step=${1#--}
+    shift
+    ;;
+esac
 
 jobs=${VP_FORMAL_JOBS:-2}
 limit=${VP_FORMAL_TIMEOUT:-240}
@@ -55,16 +65,17 @@ tasks_of() {
 run_one() {
   local proof=$1 task=$2 file=$3
   local dir=$out/$proof/$task
-  local start rc
-  rm -rf "$dir"
+  local start rc cpu TIMEFORMAT='%U %S'
+  rm -rf "$dir" "$out/$proof/$task.rc"
   mkdir -p "$out/$proof"
   start=$(date +%s)
   # sby reads the [files] paths from the folder it runs in
-  (cd "$(dirname "$file")" &&
-    timeout --kill-after=10 "$limit" sby -f -d "$root/$dir" "$(basename "$file")" "$task") \
-    >"$out/$proof/$task.log" 2>&1
+  cpu=$({ time (cd "$(dirname "$file")" &&
+    timeout --kill-after=10 "$limit" sby -f -d "$root/$dir" "$(basename "$file")" "$task" \
+      >"$root/$out/$proof/$task.log" 2>&1); } 2>&1)
   rc=$?
-  echo "$rc $(( $(date +%s) - start ))" >"$out/$proof/$task.rc"
+  echo "$rc $(( $(date +%s) - start )) $(echo "$cpu" | awk 'END { printf "%d", $1 + $2 + 0.5 }')" \
+    >"$out/$proof/$task.rc"
 }
 
 selected=("$@")
@@ -80,11 +91,25 @@ for file in dv/formal/*/*.sby; do
   for task in $(tasks_of "$file"); do
     wanted "$proof:$task" || continue
     names+=("$proof:$task:$file")
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-    run_one "$proof" "$task" "$file" &
   done
 done
-wait
+
+case $step in
+  list)
+    for entry in "${names[@]}"; do echo "${entry%:*}"; done
+    exit 0
+    ;;
+  all | task)
+    for entry in "${names[@]}"; do
+      proof=${entry%%:*}
+      rest=${entry#*:}
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+      run_one "$proof" "${rest%%:*}" "${rest#*:}" &
+    done
+    wait
+    [ "$step" = task ] && exit 0
+    ;;
+esac
 
 passed=0
 failed=0
@@ -95,7 +120,9 @@ for entry in "${names[@]}"; do
   task=${rest%%:*}
   file=${rest#*:}
   dir=$out/$proof/$task
-  read -r rc secs <"$out/$proof/$task.rc"
+  rc=missing
+  secs=0
+  [ -f "$out/$proof/$task.rc" ] && read -r rc secs _ <"$out/$proof/$task.rc"
 
   mode=$(option "$file" options mode "$task")
   depth=$(option "$file" options depth "$task")
@@ -112,7 +139,9 @@ for entry in "${names[@]}"; do
   esac
 
   status=missing
-  if [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
+  if [ "$rc" = missing ]; then
+    status="not run"
+  elif [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
     status=TIMEOUT
   elif [ -f "$dir/status" ]; then
     read -r status _ <"$dir/status" || status=unparsed
