@@ -1,17 +1,38 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run_mutants.sh [ID...]
+# usage: dv/mutants/run_mutants.sh [--list | --row | --report] [ID...]
 # applies each selected row of dv/mutants/mutants.tsv to a copy of the rtl and
 # runs the row's catching test on that copy. Rows run in CI are those whose
 # unit is listed in dv/mutants/ci_units. A failing run is a kill; a build
 # error or a wall-clock time-out is not. A row whose bench is "eqy" is proved
 # equivalent by dv/mutants/eqy/run.sh instead, which is no kill.
+# --list prints the selected rows with their bench, --row runs rows without
+# the report and --report only reports them, so dv/run_all can run the rows
+# from its pool. Every row leaves its verdict in build/mutants/ID.result.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 jobs=${VP_MUTANT_JOBS:-$(( $(nproc) > 2 ? $(nproc) / 2 : 1 ))}
 mkdir -p build/mutants
 
+step=all
+case "${1:-}" in
+  --list | --row | --report)
+    step=${1#--}
+    shift
+    ;;
+esac
+
+# mutant builds share the compiled objects of their unchanged files, and
+# never carry coverage
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+export VP_COVERAGE=0
+
 run_one() {
+  verdict "$@" | tee "build/mutants/$1.result"
+}
+
+verdict() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 run=$7
   local work=build/mutants/$id
   if [ "$bench" = eqy ]; then
@@ -51,21 +72,53 @@ run_one() {
     echo "SURVIVED $id ($bench/$run passed)"
   fi
 }
-export -f run_one
+export -f run_one verdict
 
-selected=$(grep -P '^M[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line class op old new bench run; do
-  if [ $# -gt 0 ]; then
-    printf '%s\n' "$@" | grep -qx "$id" || continue
+# selected rows, NUL-separated fields
+rows() {
+  grep -P '^M[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit file line class op old new bench run; do
+    if [ $# -gt 0 ]; then
+      printf '%s\n' "$@" | grep -qx "$id" || continue
+    else
+      grep -qx "$unit" dv/mutants/ci_units 2>/dev/null || continue
+    fi
+    if [ "$bench" = - ]; then
+      echo "NOTEST $id" >&2
+      continue
+    fi
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$run"
+  done
+}
+
+case $step in
+  list)
+    rows "$@" 2>/dev/null | xargs -r -0 -n 7 sh -c 'echo "$1 $6"' _
+    exit 0
+    ;;
+  row)
+    rows "$@" | xargs -r -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+    exit 0
+    ;;
+  all)
+    for id in $(rows "$@" 2>/dev/null | xargs -r -0 -n 7 sh -c 'echo "$1"' _); do
+      rm -f "build/mutants/$id.result"
+    done
+    rows "$@" 2>/dev/null | xargs -r -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >/dev/null
+    ;;
+esac
+
+selected=$(for id in $(rows "$@" | xargs -r -0 -n 7 sh -c 'echo "$1"' _); do
+  if [ -s "build/mutants/$id.result" ]; then
+    cat "build/mutants/$id.result"
   else
-    grep -qx "$unit" dv/mutants/ci_units 2>/dev/null || continue
+    echo "NORESULT $id (not run)"
   fi
-  if [ "$bench" = - ]; then
-    echo "NOTEST $id" >&2
-    continue
-  fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$run"
-done | xargs -r -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
+done)
 
+if [ -z "$selected" ]; then
+  echo "FAIL mutants: no row selected"
+  exit 1
+fi
 printf '%s\n' "$selected" | sort
 killed=$(printf '%s\n' "$selected" | grep -c '^KILLED')
 bad=0
@@ -76,7 +129,7 @@ for id in $(printf '%s\n' "$selected" | grep -E '^(SURVIVED|TIMEOUT)' | awk '{pr
     bad=$((bad + 1))
   fi
 done
-errors=$(printf '%s\n' "$selected" | grep -c -E '^(NOBUILD|GONE)')
+errors=$(printf '%s\n' "$selected" | grep -c -E '^(NOBUILD|GONE|NORESULT)')
 equivalent=$(printf '%s\n' "$selected" | grep -c '^EQUIVALENT')
 echo "$killed killed, $equivalent equivalent, $bad survived, $errors table errors"
 [ "$bad" -eq 0 ] && [ "$errors" -eq 0 ]
