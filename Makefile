@@ -16,7 +16,15 @@ MODEL_SRCS := $(filter-out dv/model/vp_model_dpi.c,$(wildcard dv/model/vp_model*
 
 all: ci
 
-ci: lint elab mutants test coverage formal
+# ci takes the runs of test, the rows of mutants and the tasks of formal
+# from one pool of slots, so the long runs overlap the rest, and then checks
+# the coverage of the test runs. Every stage reports even when one before it
+# failed, and any failure fails ci.
+ci: lint elab model-test
+	VP_COVERAGE=1 dv/run_all --mutants --formal $(BENCHES); \
+	status=$$?; \
+	bash dv/coverage/run.sh $(BENCHES) || status=1; \
+	exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
 
