@@ -8,11 +8,22 @@ in ``dv/model`` (written from the specification), from zlib's crc32, or from
 the truth of the plant models, never from the design. Every bench is a folder
 with a ``bench.f`` and a ``runs`` file and is run by ``dv/run_bench``.
 ``dv/run_all`` builds the benches and takes the runs of all of them from one
-pool of ``nproc`` slots, the runs with the largest time limit first.
-``make test`` runs the model's self-test and every bench, each built with
-Verilator's line and user coverage, and ``make coverage`` checks the coverage
-data those runs leave. A run listed in ``dv/known_failures`` is reported as
-XFAIL and does not fail the target.
+pool of ``nproc`` slots. The top-level benches are built first and their runs
+start next, the runs with the largest time limit first, and the short runs of
+the unit benches come last. ``make test`` runs the model's self-test and every
+bench, each built with Verilator's line and user coverage, and ``make
+coverage`` checks the coverage data those runs leave. ``make ci`` puts the
+mutant rows and the formal tasks into the pool of ``make test``, so that they
+use the cores while the long runs finish, and checks the coverage after the
+last run. A run listed in ``dv/known_failures`` is reported as XFAIL and does
+not fail the target.
+
+The generated C++ is compiled at Verilator's usual levels, except for the
+files that hold a testbench process of more than 5,000 lines (an initial
+block with its tasks inlined), which are compiled without optimization like
+Verilator's slow code. Gcc takes minutes over such a process at ``-Os``, and a
+run spends little time in it. When ccache is installed, the objects are kept
+in ``build/ccache``, so a rebuild compiles only the files that changed.
 
 Benches
 -------
@@ -419,8 +430,9 @@ the word. The read side becomes ready while that write pointer is still in its
 synchronizer, reads the word, and then sees the flushed write pointer behind
 its own, so it reads a full FIFO of words that were never written.
 
-Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (240 by default), two at a
-time (``VP_FORMAL_JOBS``), in ``build/formal/PROOF/TASK``. The target prints
+Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (240 by default) in
+``build/formal/PROOF/TASK``, two at a time under ``make formal``
+(``VP_FORMAL_JOBS``) and one to a slot of the shared pool under ``make ci``. The target prints
 one line per task and fails when a task fails, is undecided, times out, ends
 with an error or leaves no status file, unless it is listed as a known
 failure.
@@ -431,4 +443,6 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds the planted faults, drawn once by
 ``dv/mutants/draw.sh`` with shuf across the units. ``make mutants`` applies
 each row of a unit listed in ``dv/mutants/ci_units`` to a copy of the RTL and
-runs the row's catching test on it.
+runs the row's catching test on it. The copy is built without coverage. Under
+``make ci`` the other rows of a bench start after its first row, so that they
+take the objects of the unchanged files from ccache.
