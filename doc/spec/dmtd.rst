@@ -440,8 +440,9 @@ dmtd                   Tag counter, deglitchers, pairing, averages and both cros
                        ``dmtd_up_o`` is low within one ref cycle of the reset reaching
                        the ref side, and the stamp outputs read zero one cycle later.
                        After the release the configuration is sent again, the
-                       deglitchers start, and ``dmtd_up_o`` rises with the first
-                       per-beat sample. The averages are valid again 2^k edges later.
+                       deglitchers start, and ``dmtd_up_o`` rises in the cycle after
+                       the first per-beat sample. The averages are valid again 2^k
+                       edges later.
 ref                    Both crossings are flushed and every ref-side output reads zero.
                        The tag counter and deglitchers keep running. The dmtd domain
                        sees the link down and the helper unlocked, so both averages are
@@ -451,6 +452,18 @@ ref                    Both crossings are flushed and every ref-side output read
 
 A crossing leaves reset 2 to 3 cycles of each of its clocks after both resets
 are released, and it accepts its first transfer in the cycle after that.
+
+No per-beat sample reaches the ref side while the dmtd reset is asserted, and
+the ref side gives no valid average, no stamp phase and no calm flag from a
+domain that is in reset or has just left it. The first sample after the
+release carries the ref slip, because its ref period is all ones, and it
+arrives while ``dmtd_up_o`` is still low, so it never becomes the newest
+stamp record. ``rx_stamp_calm_o`` is low from the second cycle after
+``dmtd_up_o`` falls and rises again no earlier than 6(N+1) ref cycles after
+the second usable record, so a Delay_Req wanted in that time is held
+(Protocol engine, Writers).
+The stamp phase is known again only once the average is valid, 2^k edges
+after the release.
 
 Sampler model in benches
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -186,12 +186,14 @@
                                                  records_seen - first));
   endtask
 
-  // dmtd reset during exchanges: samples stop, stamps coarse, then all again
+  // dmtd reset during exchanges: no sample, average or fine stamp from the
+  // domain in reset, the wanted Delay_Req held until the stamp phase is calm
+  // again, then fine stamps and records as before
   task automatic test_rst_dmtd();
     longint      asserted;
     longint      release_ps;
     longint      first;
-    longint      coarse_before;
+    longint      held_before;
     longint      access;
     logic [31:0] value;
     bit          err;
@@ -215,17 +217,45 @@
           fail($sformatf("first read after dmtd reset: %08h err %0d", value, err));
       end
     join_none
-    coarse_before = model_coarse;
+    held_before = dreq_held;
     for (int k = 0; k < 20; k++) exchange(k, 1'b0);
     if (dmtd_down_n < asserted || dmtd_down_n > asserted + 6)
       fail($sformatf("dmtd_up fell in cycle %0d, the reset came in %0d", dmtd_down_n, asserted));
-    if (smp_last_n > dmtd_down_n && smp_last_n < dmtd_rise_n)
-      fail("samples while the dmtd domain was in reset");
-    if (model_coarse == coarse_before) fail("no exchange lost to a coarse stamp in the dmtd reset");
+    if (dreq_held == held_before) fail("no Delay_Req was wanted while the stamp phase was unsettled");
+
     first = records_seen;
     wait_fine(150_000);
     for (int k = 0; k < 12; k++) exchange(k + 1, 1'b0);
     drain();
+    $display("dmtd reset in cycle %0d: up fell %0d, released %0d, first sample %0d, up rose %0d",
+             asserted, dmtd_down_n, dmtd_release_n, smp_first_n, dmtd_rise_n);
+    $display("calm again in cycle %0d, first Delay_Req after it in %0d", calm_rise_n,
+             dreq_after_calm_n);
+
+    // nothing from the domain in reset
+    if (smp_in_dmtd_reset != 0)
+      fail($sformatf("%0d samples while the dmtd domain was in reset", smp_in_dmtd_reset));
+    if (dmtd_release_n <= dmtd_down_n || smp_first_n <= dmtd_release_n)
+      fail($sformatf("first sample in cycle %0d, the dmtd reset released in %0d", smp_first_n,
+                     dmtd_release_n));
+    if (!smp_first_slip) fail("the first sample after the dmtd reset carries no ref slip");
+    if (dmtd_rise_n != smp_first_n + 1)
+      fail($sformatf("dmtd_up rose in cycle %0d, the first sample came in %0d", dmtd_rise_n,
+                     smp_first_n));
+    if (avg_while_down != 0)
+      fail($sformatf("rx average valid in %0d cycles with dmtd_up low", avg_while_down));
+    if (fine_while_down != 0)
+      fail($sformatf("fine stamp phase in %0d cycles after dmtd_up was low", fine_while_down));
+    if (calm_while_down != 0)
+      fail($sformatf("stamp phase calm in %0d cycles after dmtd_up was low", calm_while_down));
+
+    // the held Delay_Req goes once calm, and the slave relocks
+    if (dreq_while_restless != 0)
+      fail($sformatf("%0d Delay_Req sent while the stamp phase was not calm",
+                     dreq_while_restless));
+    if (calm_rise_n <= dmtd_rise_n || dreq_after_calm_n < calm_rise_n)
+      fail($sformatf("calm again in cycle %0d, first Delay_Req after it in %0d", calm_rise_n,
+                     dreq_after_calm_n));
     if (records_seen - first < 8)
       fail($sformatf("%0d records after the dmtd reset", records_seen - first));
   endtask

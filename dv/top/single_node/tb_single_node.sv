@@ -1036,6 +1036,48 @@ module tb_single_node;
     dmtd_up_last = u_top.dmtd_up;
   end
 
+  // what the ref side shows while the dmtd domain is in reset or just out of it
+  longint dmtd_release_n = -1;
+  longint smp_in_dmtd_reset = 0;
+  longint smp_first_n = -1;
+  bit     smp_first_slip = 1'b0;
+  longint avg_while_down = 0;
+  longint fine_while_down = 0;
+  longint calm_while_down = 0;
+  longint dreq_while_restless = 0;
+  longint dreq_held = 0;
+  longint calm_rise_n = -1;
+  longint dreq_after_calm_n = -1;
+  bit     dmtd_core_rst_last = 1'b1;
+  bit     dmtd_up_d1 = 1'b0;
+  bit     dmtd_up_d2 = 1'b0;
+  bit     calm_last = 1'b0;
+
+  always @(negedge clk_ref) begin
+    longint n;
+    n = ref_index($time);
+    if (u_top.rst_ref_n) begin
+      if (!dmtd_core_rst_last && u_top.rst_dmtd_n) dmtd_release_n = n;
+      if (!u_top.rst_dmtd_n && u_top.smp_valid) smp_in_dmtd_reset++;
+      if (u_top.smp_valid && dmtd_down_n >= 0 && smp_first_n <= dmtd_down_n) begin
+        smp_first_n = n;
+        smp_first_slip = u_top.smp_ref_slip;
+      end
+      if (!u_top.dmtd_up && u_top.rx_avg_valid) avg_while_down++;
+      if (!dmtd_up_d1 && u_top.rx_stamp_fine) fine_while_down++;
+      if (!dmtd_up_d2 && u_top.rx_stamp_calm) calm_while_down++;
+      if (u_top.u_ptp.dreq_start && !u_top.rx_stamp_calm) dreq_while_restless++;
+      if (u_top.u_ptp.dreq_req && !u_top.rx_stamp_calm) dreq_held++;
+      if (!calm_last && u_top.rx_stamp_calm) calm_rise_n = n;
+      if (u_top.u_ptp.dreq_start && calm_rise_n >= 0 && dreq_after_calm_n < calm_rise_n)
+        dreq_after_calm_n = n;
+    end
+    dmtd_core_rst_last = u_top.rst_dmtd_n;
+    dmtd_up_d2 = dmtd_up_d1;
+    dmtd_up_d1 = u_top.dmtd_up;
+    calm_last = u_top.rx_stamp_calm;
+  end
+
   // dac codes as the dac models received them
 
   int     loc_codes           [$];
