@@ -6,7 +6,8 @@ worked concrete cases through it (R1 to R10). A second review of the plan
 added S1 to S6, and model checking of the exchange protocol added M1 to M3.
 A review of the RTL found the stale stamp phase (R11). Its fix changed the
 architecture, so the new rule was reviewed in the same way before it was
-built, which added T1 to T5.
+built, which added T1 to T5. Reasoning about the assembler with the Follow_Up
+timeout off found U1.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -144,4 +145,8 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - A coarse stamp was up to 16.02 ns off under rx jitter, beyond the stated 16 ns, because the stamp places the counter change at exactly E + 48 ns. The second borrow did not say floor division, and three figures of the DDMTD section (reset hysteresis, beat period offset, pull-in slope) were wrong.
      - Both bounds include the rx clock's deviation over three cycles, the borrow uses the floor quotient, and the figures are corrected.
      - ``stamp/ppm_p20``, ``stamp/f3_edge``
-
+   * - U1 slot held until its Sync id comes round
+     - medium
+     - With ``cfg_fup_timeout_i`` at 0, a slot with t4 and no t1 in slot 1 stays while every later exchange is discarded without a release (coarse t4). When the Sync ids come round to its seq, the Follow_Up of the new Sync matches both slots, slot 1 takes it, and the old t2, t3 and t4 are released with the new t1.
+     - A Sync that is not newer than the seq of the slot left beside it discards that slot. Every accepted Sync is at most 0x7FFF ahead of the last one, so the slot goes before its id can come round, at most one slot matches a Follow_Up, and the two slots never hold the same seq.
+     - ``ptp_slave/fup_off_wrap``, ``ptp/fup_off_wrap``, ``ptp_slave:prove`` of ``make formal`` with repeated Sync ids allowed

@@ -260,7 +260,12 @@ module vp_ptp_slave (
   wire [SLOTS-1:0] busy_now = cmt_restart ? {SLOTS{1'b0}} : busy_r;
   wire alloc_slot = busy_now[0] ? (busy_now[1] ? !newest_r : 1'b1) : 1'b0;
   wire alloc_evict = &busy_now;
-  wire alloc_want = !outstanding[!alloc_slot] || cmt_restart;
+
+  // The slot left beside the new Sync goes when the new id is not newer than
+  // its own. With the Follow_Up timeout off, a slot without t1 would
+  // otherwise stay until its id came round and take the t1 of another Sync.
+  wire alloc_stale = busy_now[!alloc_slot] && !newer(frm_seq_i, seq_r[!alloc_slot]);
+  wire alloc_want = !outstanding[!alloc_slot] || alloc_stale || cmt_restart;
 
   // transmit stamp of a delay_req
   wire stamp_arrives = active_i && tx_ts_valid_i && (tx_ts_tag_i == VP_TXTAG_DELAY_REQ);
@@ -324,6 +329,9 @@ module vp_ptp_slave (
     wipe = !active_i || cmt_restart || ev_ann_to;
     if (cmt_sync || cmt_restart) begin
       slot_fill[alloc_slot] = 1'b1;
+    end
+    if (cmt_sync && alloc_stale) begin
+      slot_clear[!alloc_slot] = 1'b1;
     end
     if (cmt_fu) begin
       slot_t1[fu_slot] = 1'b1;
@@ -571,8 +579,8 @@ module vp_ptp_slave (
     evt_o[EVT_FU_TIMEOUT] = ev_age_to && !t1_ok_r[age_slot];
     evt_o[EVT_RELEASE] = ev_release;
     evt_o[EVT_COARSE] = ev_reject && rel_epoch_ok && rel_master_ok && rel_coarse;
-    evt_o[EVT_DISCARD] = (cmt_sync && alloc_evict) || ev_dr_to || ev_age_to || ev_reject ||
-        (ev_release && overtaken);
+    evt_o[EVT_DISCARD] = (cmt_sync && (alloc_evict || alloc_stale)) || ev_dr_to || ev_age_to ||
+        ev_reject || (ev_release && overtaken);
   end
 
 endmodule

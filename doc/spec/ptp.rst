@@ -353,8 +353,10 @@ Receive commit
 Message           Effect when accepted
 ================  =========================================================================
 Sync              fills a free slot (slot 0 first), or when both are busy, discards the
-                  older one (``ptp_evt_o[2]``) and fills it. The fup age starts. When no
-                  slot is outstanding after that, the new slot's Delay_Req is wanted.
+                  older one (``ptp_evt_o[2]``) and fills it. The other slot is discarded
+                  too (``ptp_evt_o[2]``) when it is busy and the new seq is not newer
+                  than its seq. The fup age starts. When no slot is outstanding after
+                  that, the new slot's Delay_Req is wanted.
 Follow_Up         the slot whose seq matches takes t1 and adds the correctionField
 Delay_Resp        the slot whose Delay_Req was sent with the same sequenceId takes t4
 Announce          restarts the Announce timer, or finds the master
@@ -389,6 +391,19 @@ an accepted Sync is not newer than it, and the exchange of that Sync can be
 released. This cannot release out of order. A slot that was busy when the
 last release was made and is not newer than it is discarded with that
 release, so every slot held afterwards belongs to a Sync accepted later.
+
+A slot can outlive half the id space when the Follow_Up timeout is off. A
+slot with t4 but no t1 is never complete, and a Sync whose exchange is
+discarded without a release (a coarse stamp, for example) frees its own slot
+and leaves the other one alone. Had it stayed until its id came round, a
+Follow_Up of the new Sync with that id would have matched both slots and
+could have completed the old one with a t1 of the new exchange. A Sync that is
+not newer than a slot's seq therefore discards that slot. Because every
+accepted Sync is newer than the last accepted one by at most 0x7FFF, a slot is
+discarded this way at the latest when the ids have moved half the id space
+past it, before they can come round, so at most one slot matches a Follow_Up,
+and the two slots never hold the same seq. A slot can then see at most 0x8000
+Delay_Req ids, so no Delay_Resp can match it by a wrap of those ids either.
 
 The rule leaves restart detection alone. The restart count grows only on
 Syncs that fail the order check against the last accepted Sync, and the last
@@ -441,7 +456,8 @@ Announce             loses the master as above, pulses ``ptp_evt_o[5]``
 ===================  ===========================================================
 
 With ``cfg_fup_timeout_i`` at zero, a slot with dreq none is freed only when a
-second newer Sync takes its place. Slots cleared by a master loss, a restart
+second newer Sync takes its place, and a slot without t1 is freed by a release
+of a newer slot, by that second Sync or by the Sync order rule above. Slots cleared by a master loss, a restart
 or a disable do not pulse ``ptp_evt_o[2]``.
 
 Events

@@ -71,6 +71,7 @@ static void lose_master(vp_asm_t *as)
 static void accept_sync(vp_asm_t *as, const vp_rx_t *rx, vp_asm_result_t *res)
 {
   vp_slot_t *slot;
+  vp_slot_t *other;
 
   if (!as->slot[0].busy) {
     slot = &as->slot[0];
@@ -79,6 +80,12 @@ static void accept_sync(vp_asm_t *as, const vp_rx_t *rx, vp_asm_result_t *res)
   } else {
     slot = as->slot[0].order < as->slot[1].order ? &as->slot[0] : &as->slot[1];
     discard(slot, res);
+  }
+
+  // a slot whose id the new Sync has come round to
+  other = slot == &as->slot[0] ? &as->slot[1] : &as->slot[0];
+  if (other->busy && !vp_seq_newer(rx->msg.seq, other->seq)) {
+    discard(other, res);
   }
 
   slot->busy = 1;

@@ -183,14 +183,12 @@ module ptp_slave_prove (
     assume (!(frm_done_i && commit_gap != 3'd0));
   end
 
-  // The master never sends a Sync id again while the slave still holds a slot
-  // for it, and no slot lives through a wrap of the Delay_Req ids. Both
-  // follow from Follow_Up and Delay_Resp timeouts within one Sync interval,
-  // as the exchange models assume.
+  // No slot lives through a wrap of the Delay_Req ids. A slot sees at most
+  // 0x8000 of them before the Sync order rule discards it, which is too deep
+  // for the proof, so the wrap is left out here. Sync ids are free: a Sync
+  // may repeat the id of a held slot.
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
-      assume (!(frm_done_i && frm_type_i == MSG_SYNC && u_dut.busy_r[slot] &&
-                u_dut.seq_r[slot] == frm_seq_i));
       assume (!(dreq_start_i && u_dut.busy_r[slot] && u_dut.dq_r[slot] == 2'd2 &&
                 u_dut.dq_seq_r[slot] == dreq_count));
     end
@@ -391,7 +389,7 @@ module ptp_slave_prove (
       if (u_dut.busy_r[!u_dut.newest_r]) assert (u_dut.last_sync_ok_r);
       assert (u_dut.run_count_r <= 2'd2);
       if (&u_dut.busy_r) begin
-        assert (u_dut.seq_r[0] != u_dut.seq_r[1]);
+        assert (newer(u_dut.seq_r[u_dut.newest_r], u_dut.seq_r[!u_dut.newest_r]));
         if (u_dut.dq_r[0] == DQ_SENT && u_dut.dq_r[1] == DQ_SENT) begin
           assert (u_dut.dq_seq_r[0] != u_dut.dq_seq_r[1]);
         end

@@ -220,6 +220,7 @@ module tb_ptp #(
   int drop_count[15];
   int evt_count[10];
   int model_released = 0;
+  int model_discard_steps = 0;
   int records_seen = 0;
 
   task automatic fail(string msg);
@@ -578,6 +579,7 @@ module tb_ptp #(
           applied = vpm_asm_timeout(ID_DUT, VPM_TIMEOUT_FUP1, tod_step_epoch, link_epoch, evt,
                                     released);
         if (!applied) fail("the dut timed out where the model has nothing to time out");
+        if (evt[2]) model_discard_steps++;
         collect_records(released);
       end
 
@@ -628,6 +630,7 @@ module tb_ptp #(
         int evt, released;
         void'(vpm_asm_tx_stamp(ID_DUT, tx_ts, tx_ts_step_epoch, link_epoch, tod_step_epoch,
                                link_epoch, evt, released));
+        if (evt[2]) model_discard_steps++;
         collect_records(released);
       end
 
@@ -658,7 +661,8 @@ module tb_ptp #(
           verdict = vpm_asm_receive(ID_DUT, verdict, f.has_ts, f.ts, f.coarse, f.step, f.link,
                                     tod_step_epoch, link_epoch, evt, released);
           e.evt = evt;
-            collect_records(released);
+          if (evt[2]) model_discard_steps++;
+          collect_records(released);
         end else if (verdict == ACCEPT && !f.has_ts) begin
           verdict = D_TS;
         end
@@ -1787,6 +1791,68 @@ module tb_ptp #(
     check_eq("exchange of the held delay_req released", evt_count[1], 1);
   endtask
 
+  // a Sync, its Delay_Req and Delay_Resp, and no Follow_Up
+  task automatic exchange_without_t1(int seq, int epoch, output bit [93:0] t4);
+    tx_frame_t dreq;
+    send_sync(seq);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    cycles(10);
+    t4 = tod_plus('h0123);
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), t4, epoch);
+    cycles(100);
+  endtask
+
+  // Follow_Up timeout off: a slot with t4 and no t1 must be gone before its
+  // Sync id comes round, or the Follow_Up of the new Sync completes it
+  task automatic test_fup_off_wrap();
+    int epoch;
+    tx_frame_t dreq;
+    bit [93:0] t1;
+    bit [93:0] t4;
+    bit [93:0] stale_t4;
+    bit [93:0] unused_t4;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    cfg_fup_timeout = 0;
+    find_master(epoch);
+
+    // slot 0 and then slot 1 left with t4 and no t1
+    exchange_without_t1(16'hFFE0, epoch, unused_t4);
+    exchange_without_t1(16'hFFF0, epoch, stale_t4);
+    check_eq("discards with both slots held", evt_count[2], 0);
+
+    // ids cross the wrap in two steps just short of half the id space, each
+    // exchange lost to a coarse t4, which frees only its own slot
+    exchange(16'h7FE0, epoch, 0, 1);
+    cycles(100);
+    check_eq("older slot and coarse exchange discarded", evt_count[2], 2);
+    exchange(16'hFFD0, epoch, 0, 1);
+    cycles(100);
+    check_eq("slot of Sync 0xFFF0 discarded by Sync 0xFFD0", evt_count[2], 4);
+    check_eq("coarse discards", evt_count[7], 2);
+
+    // Sync 0xFFF0 again, with its own exchange
+    send_sync(16'hFFF0);
+    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    t1 = tod_plus(-(900 << 16));
+    send_fup(16'hFFF0, t1, epoch);
+    cycles(10);
+    t4 = tod_plus('h0456);
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), t4, epoch);
+    cycles(100);
+    check_eq("released", evt_count[1], 1);
+    check_eq("record seq", rec_seq, 16'hFFF0);
+    if (rec_t1[93:16] != t1[93:16] || rec_t4[93:16] != t4[93:16])
+      fail($sformatf("record t1 %h t4 %h, the exchange sent %h and %h", rec_t1, rec_t4, t1, t4));
+    if (rec_t4[93:16] == stale_t4[93:16]) fail("record completed with the t4 of the old exchange");
+    check_eq("discards", evt_count[2], 4);
+    check_eq("model discards", model_discard_steps, 4);
+    check_eq("sequence drops", drop_count[D_SEQUENCE], 0);
+    check_eq("duplicate drops", drop_count[D_DUPLICATE], 0);
+  endtask
+
   // ref reset with the role left enabled
   task automatic reset_enabled();
     cycles(100);
@@ -1941,6 +2007,7 @@ module tb_ptp #(
       "dreq_calm": test_dreq_calm();
       "sync_after_reset": test_sync_after_reset();
       "timestamp_range": test_timestamp_range();
+      "fup_off_wrap": test_fup_off_wrap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(20);
