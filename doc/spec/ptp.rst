@@ -457,8 +457,9 @@ Announce             loses the master as above, pulses ``ptp_evt_o[5]``
 
 With ``cfg_fup_timeout_i`` at zero, a slot with dreq none is freed only when a
 second newer Sync takes its place, and a slot without t1 is freed by a release
-of a newer slot, by that second Sync or by the Sync order rule above. Slots cleared by a master loss, a restart
-or a disable do not pulse ``ptp_evt_o[2]``.
+of a newer slot, by that second Sync or by the Sync order rule above. Slots
+cleared by a master loss, a restart or a disable do not pulse
+``ptp_evt_o[2]``.
 
 Events
 ~~~~~~
