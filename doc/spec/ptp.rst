@@ -455,11 +455,11 @@ Delay_Resp           discards the outstanding slot, pulses ``ptp_evt_o[4]`` and
 Announce             loses the master as above, pulses ``ptp_evt_o[5]``
 ===================  ===========================================================
 
-With ``cfg_fup_timeout_i`` at zero, a slot with dreq none is freed only when a
-second newer Sync takes its place, and a slot without t1 is freed by a release
-of a newer slot, by that second Sync or by the Sync order rule above. Slots
-cleared by a master loss, a restart or a disable do not pulse
-``ptp_evt_o[2]``.
+With ``cfg_fup_timeout_i`` at zero no slot ages out. A slot with dreq none is
+then freed when a second newer Sync takes its place, and a slot without t1
+also when a newer slot is released. The Sync order rule above frees either
+kind before its id can come round. Slots cleared by a master loss, a restart
+or a disable do not pulse ``ptp_evt_o[2]``.
 
 Events
 ~~~~~~
