@@ -68,7 +68,8 @@ coarse alignment within +/-16 ns               ``two_node/e2e``
 =============================================  ============================================
 
 The cold start at N = 2^14 (design review R7) runs in ``make test-long``
-(``two_node_n14/r7``) because it takes about 12 minutes.
+(``two_node_n14/r7``) because it simulates 200 ms, about 1,700 CPU
+seconds.
 
 An update is one servo update, started by one DDMTD sample (doc/spec/servo.rst).
 The closed-loop runs use N = 2^10 with gains scaled for it. The shipped build
@@ -398,9 +399,9 @@ Proof                    Assumptions
                          a frame result is good only while the engine is enabled, a
                          Delay_Req is chosen only while requested with ids counting up,
                          its transmit stamp arrives after it and before the next one,
-                         the master never repeats a Sync id while a slot holds it and no
-                         slot lives through a wrap of the Delay_Req ids (the timeouts of
-                         the exchange models), and for ``progress`` ``rec_ready_i`` high
+                         no slot lives through a wrap of the Delay_Req ids (the
+                         timeouts of the exchange models), and for ``progress``
+                         ``rec_ready_i`` high
 ``osc:prove``            power-on reset first, MIN never above MAX
 ``tod:prove``            reset first
 =======================  ===================================================================
