@@ -71,8 +71,9 @@ module vp_osc_spi #(
 
   assign idle = !start_r && !active_r;
 
-  // clamp then slew against the last loaded code
-  assign clamped = (wait_code_i > max_i) ? max_i : (wait_code_i < min_i) ? min_i : wait_code_i;
+  // clamp with max winning, then slew against the last loaded code
+  assign clamped = (wait_code_i > max_i || min_i > max_i) ? max_i :
+      (wait_code_i < min_i) ? min_i : wait_code_i;
   assign delta = $signed({2'b00, clamped}) - $signed({2'b00, last_r});
   assign slew = $signed({2'b00, slew_i});
   assign limited = (delta > slew) ? last_r + slew_i : (delta < -slew) ? last_r - slew_i : clamped;

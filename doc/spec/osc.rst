@@ -24,7 +24,9 @@ The limits are applied against the last code actually loaded, so no sequence
 of requests moves a DAC by more than SLEW per frame. A request that arrives in
 the cycle in which the waiting code is taken becomes the next waiting code.
 ``last`` and the limit flags change in the cycle in which chip select falls,
-the holdover average one cycle later and ``hold_avg`` one cycle after that. MIN above MAX is not supported (MAX then wins).
+the holdover average one cycle later and ``hold_avg`` one cycle after that.
+With MIN above MAX the clamp gives MAX for every request, so MAX stays the
+upper bound of every code loaded.
 
 SPI frame
 ~~~~~~~~~

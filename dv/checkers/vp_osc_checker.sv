@@ -54,10 +54,13 @@ module vp_osc_spi_checker #(
     end
   end
 
-  logic within_clamp;
-  logic toward_clamp;
-  assign within_clamp = code_r >= min_at_take && code_r <= max_at_take;
-  assign toward_clamp = (sent < min_at_take && code_r >= sent) ||
+  // a minimum above the maximum leaves the maximum alone
+  logic [15:0] low_at_take;
+  logic        within_clamp;
+  logic        toward_clamp;
+  assign low_at_take = (min_at_take > max_at_take) ? max_at_take : min_at_take;
+  assign within_clamp = code_r >= low_at_take && code_r <= max_at_take;
+  assign toward_clamp = (sent < low_at_take && code_r >= sent) ||
       (sent > max_at_take && code_r <= sent);
 
   // slew against the last code sent, clamp unless the slew still holds the

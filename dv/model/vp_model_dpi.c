@@ -248,6 +248,12 @@ int vpm_osc_load(int id, int dac, int request, int track, int *lim_hi, int *lim_
   return code;
 }
 
+int vpm_osc_limit(int request, int last, int min, int max, int slew, int *lim_hi, int *lim_lo)
+{
+  return vp_osc_limit((uint16_t)request, (uint16_t)last, (uint16_t)min, (uint16_t)max,
+                      (uint16_t)slew, lim_hi, lim_lo);
+}
+
 int vpm_osc_hold_avg(int id) { return vp_osc_hold_avg(&instance(id)->osc); }
 
 void vpm_osc_track(int id, int track) { vp_osc_track(&instance(id)->osc, track); }

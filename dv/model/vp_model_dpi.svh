@@ -88,6 +88,9 @@ import "DPI-C" function void vpm_osc_config(input int id, input int loc_min, inp
                                             input int hold_tau);
 import "DPI-C" function int vpm_osc_load(input int id, input int dac, input int request,
                                          input int track, output int lim_hi, output int lim_lo);
+import "DPI-C" function int vpm_osc_limit(input int request, input int last, input int min,
+                                          input int max, input int slew, output int lim_hi,
+                                          output int lim_lo);
 import "DPI-C" function int vpm_osc_hold_avg(input int id);
 import "DPI-C" function void vpm_osc_track(input int id, input int track);
 import "DPI-C" function int vpm_osc_last(input int id, input int dac);

@@ -85,13 +85,11 @@ module osc_prove (
       .osc_evt_spi_o (osc_evt_spi_o)
   );
 
-  // power-on reset first, and MIN never above MAX
+  // power-on reset first, and any MIN and MAX
   logic started = 1'b0;
   always_ff @(posedge clk_ref_i) started <= 1'b1;
   always_comb begin
     if (!started) assume (!rst_por_n_i);
-    assume (cfg_loc_min_i <= cfg_loc_max_i);
-    assume (cfg_hlp_min_i <= cfg_hlp_max_i);
   end
 
   osc_code_check #(
@@ -165,12 +163,15 @@ module osc_code_check #(
     end
   end
 
+  // a MIN above MAX leaves MAX alone
   logic [16:0] step;
+  logic [15:0] low_taken;
   logic        within_clamp;
   logic        toward;
   assign step = (code_i >= sent) ? {1'b0, code_i - sent} : {1'b0, sent - code_i};
-  assign within_clamp = code_i >= min_taken && code_i <= max_taken;
-  assign toward = (sent < min_taken && code_i >= sent) || (sent > max_taken && code_i <= sent);
+  assign low_taken = (min_taken > max_taken) ? max_taken : min_taken;
+  assign within_clamp = code_i >= low_taken && code_i <= max_taken;
+  assign toward = (sent < low_taken && code_i >= sent) || (sent > max_taken && code_i <= sent);
 
   always_comb begin
     if (rst_por_n_i && started) begin
@@ -189,6 +190,7 @@ module osc_code_check #(
     if (rst_por_n_i && started) begin
       cover (load_i && !within_clamp && toward && slew_taken == 16'd3);
       cover (load_i && within_clamp && code_i == max_taken && sent == max_taken - 16'd2);
+      cover (load_i && min_taken > max_taken && code_i == max_taken && sent < max_taken);
     end
   end
 

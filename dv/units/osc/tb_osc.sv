@@ -2,6 +2,8 @@
 
 module tb_osc;
 
+  `include "vp_model_dpi.svh"
+
   localparam time PERIOD = 16ns;
   localparam logic [15:0] LOC_NOMINAL = 16'h8000;
   localparam logic [15:0] HLP_NOMINAL = 16'h7F00;
@@ -167,16 +169,15 @@ module tb_osc;
   int            frames_sent   [2];
   int            dut_evt_count;
 
+  // clamp and slew from the C model
   function automatic logic [15:0] limit(input logic [15:0] request, input logic [15:0] last,
                                         input logic [15:0] lo, input logic [15:0] hi,
                                         input logic [15:0] slew);
-    int c;
-    c = request;
-    if (c > hi) c = hi;
-    if (c < lo) c = lo;
-    if (c - int'(last) > int'(slew)) c = int'(last) + slew;
-    if (int'(last) - c > int'(slew)) c = int'(last) - slew;
-    return 16'(c);
+    int lim_hi;
+    int lim_lo;
+    return 16'(vpm_osc_limit(
+        int'(request), int'(last), int'(lo), int'(hi), int'(slew), lim_hi, lim_lo
+    ));
   endfunction
 
   task automatic model_por();
@@ -424,6 +425,42 @@ module tb_osc;
       request(d, 16'($urandom()));
       if ($urandom() % 2) wait_idle();
       else tick($urandom() % 80);
+    end
+  endtask
+
+  // a clamp minimum above the maximum, with requests on both sides of each
+  task automatic test_clamp_inverted();
+    for (int i = 0; i < 200; i++) begin
+      int d;
+      logic [15:0] request_code;
+      d = $urandom() % 2;
+      set_max[d] = 16'($urandom() % 16'hE000);
+      set_min[d] = set_max[d] + 16'd1 + 16'($urandom() % (16'hFFFF - set_max[d]));
+      set_slew[d] = (i % 4 == 0) ? 16'hFFFF : 16'($urandom() % 16'h3000);
+      tick(3);
+      case ($urandom() % 4)
+        0: request_code = 16'($urandom() % (int'(set_max[d]) + 1));
+        1: request_code = set_max[d] + 16'($urandom() % (int'(set_min[d] - set_max[d]) + 1));
+        2: request_code = set_min[d] + 16'($urandom() % (65536 - int'(set_min[d])));
+        default: request_code = 16'($urandom());
+      endcase
+      request(d, request_code);
+      if ($urandom() % 2) wait_idle();
+      else tick($urandom() % 80);
+    end
+    wait_idle();
+    // with no slew limit the last loads sit exactly at each maximum
+    set_slew = '{16'hFFFF, 16'hFFFF};
+    for (int d = 0; d < 2; d++) begin
+      set_max[d] = 16'h4000;
+      set_min[d] = 16'hC000;
+    end
+    tick(3);
+    for (int d = 0; d < 2; d++) begin
+      request(d, 16'h2000);
+      wait_idle();
+      if ((d == LOC ? loc_last : hlp_last) !== 16'h4000)
+        $error("dac %0d: inverted clamp gave %h", d, d == LOC ? loc_last : hlp_last);
     end
   endtask
 
@@ -711,6 +748,7 @@ module tb_osc;
     power_on();
     case (test)
       "clamp": test_clamp();
+      "clamp_inverted": test_clamp_inverted();
       "slew_fast_writes": test_slew_fast_writes();
       "replace": test_replace();
       "modes": test_modes();
