@@ -6,7 +6,8 @@ worked concrete cases through it (R1 to R10). A second review of the plan
 added S1 to S6, and model checking of the exchange protocol added M1 to M3.
 A review of the RTL found the stale stamp phase (R11). Its fix changed the
 architecture, so the new rule was reviewed in the same way before it was
-built, which added T1 to T5.
+built, which added T1 to T5. Model checking of the receive FIFO with a
+stopped clock added C1.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -144,4 +145,8 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - A coarse stamp was up to 16.02 ns off under rx jitter, beyond the stated 16 ns, because the stamp places the counter change at exactly E + 48 ns. The second borrow did not say floor division, and three figures of the DDMTD section (reset hysteresis, beat period offset, pull-in slope) were wrong.
      - Both bounds include the rx clock's deviation over three cycles, the borrow uses the floor quotient, and the figures are corrected.
      - ``stamp/ppm_p20``, ``stamp/f3_edge``
-
+   * - C1 receive FIFO after a clock stop
+     - high
+     - Found by model checking. The rx clock stops with both sides up, the ref side is reset and released during the stop, and the rx clock resumes with a word to write. The rx side still holds the old ready flag in its synchronizer and accepts the word. The ref side comes up on an echo of its reset and a zero write pointer that were both sampled before the rx side had seen the reset, reads that word, and then reads about 30 words that were never written, because the flushed write pointer is behind its own read pointer. A write session that the ref side never saw, followed by an rx reset while the ref clock is slow, leaves a stale write pointer in the ref side's synchronizer in the same way.
+     - Each side steps a Gray beat while it is inactive, and a side leaving reset waits for four steps of the other side's beat before it trusts the other side's pointer. By then the other side has taken the dropped ready flag and cleared its pointer (Resets of the Ethernet MAC).
+     - ``afifo:clock_stop`` of ``make formal``, ``mac/ref_rx_stop``, ``mac/ref_reset``, ``mac/rx_reset``, ``mac/rx_reset_first``

@@ -7,19 +7,21 @@ module vp_afifo_checker #(
     input logic              wr_push,
     input logic [DATA_W-1:0] wr_data_i,
     input logic [DATA_W-1:0] rd_data_o,
-    input logic             wr_full_o,
-    input logic             wr_active,
-    input logic [PTR_W-1:0] wr_bin_r,
-    input logic [PTR_W-1:0] wr_gray_r,
-    input logic             rd_clk_i,
-    input logic             rd_rst_n_i,
-    input logic             rd_pop,
-    input logic             rd_empty,
-    input logic             rd_active,
-    input logic [PTR_W-1:0] rd_bin_r,
-    input logic [PTR_W-1:0] rd_gray_r,
-    input logic             rd_valid_o,
-    input logic             rd_ready_i
+    input logic              wr_full_o,
+    input logic              wr_ready_r,
+    input logic              wr_active,
+    input logic [ PTR_W-1:0] wr_bin_r,
+    input logic [ PTR_W-1:0] wr_gray_r,
+    input logic              rd_clk_i,
+    input logic              rd_rst_n_i,
+    input logic              rd_pop,
+    input logic              rd_empty,
+    input logic              rd_ready_r,
+    input logic              rd_active,
+    input logic [ PTR_W-1:0] rd_bin_r,
+    input logic [ PTR_W-1:0] rd_gray_r,
+    input logic              rd_valid_o,
+    input logic              rd_ready_i
 );
 
   localparam logic [PTR_W-1:0] DEPTH = 1 << (PTR_W - 1);
@@ -45,6 +47,19 @@ module vp_afifo_checker #(
   ) |-> $countones(
       rd_gray_r ^ $past(rd_gray_r)
   ) <= 1);
+
+  // A side comes up only after the other side has cleared its pointer, so no
+  // word of an ended session crosses into the new one. Sampled across the
+  // domains in simulation only.
+  a_wr_up_after_flush :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_n_i || !rd_rst_n_i) $rose(
+      wr_ready_r
+  ) |-> rd_gray_r == '0);
+
+  a_rd_up_after_flush :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_n_i || !wr_rst_n_i) $rose(
+      rd_ready_r
+  ) |-> wr_gray_r == '0);
 
   // true occupancy, sampled across the domains in simulation only
   a_occupancy :
@@ -105,6 +120,7 @@ bind vp_afifo vp_afifo_checker #(
     .wr_data_i (wr_data_i),
     .rd_data_o (rd_data_o),
     .wr_full_o (wr_full_o),
+    .wr_ready_r(wr_ready_r),
     .wr_active (wr_active),
     .wr_bin_r  (wr_bin_r),
     .wr_gray_r (wr_gray_r),
@@ -112,6 +128,7 @@ bind vp_afifo vp_afifo_checker #(
     .rd_rst_n_i(rd_rst_n_i),
     .rd_pop    (rd_pop),
     .rd_empty  (rd_empty),
+    .rd_ready_r(rd_ready_r),
     .rd_active (rd_active),
     .rd_bin_r  (rd_bin_r),
     .rd_gray_r (rd_gray_r),

@@ -26,6 +26,10 @@ module vp_afifo #(
   localparam [PTR_W-1:0] DEPTH = 1 << ADDR_W;
   localparam integer SETTLE_W = 3;
   localparam [SETTLE_W-1:0] SETTLE_DONE = {SETTLE_W{1'b1}};
+  localparam [SETTLE_W-1:0] SETTLE_SAMPLED = 3'd3;
+  localparam integer BEAT_W = 2;
+  localparam integer SEEN_W = 3;
+  localparam [SEEN_W-1:0] SEEN_DONE = 3'd4;
 
   function automatic [PTR_W-1:0] to_gray;
     input [PTR_W-1:0] value;
@@ -48,11 +52,14 @@ module vp_afifo #(
   // write side state
   reg                 wr_ready_r;
   reg  [SETTLE_W-1:0] wr_settle_r;
+  reg  [  BEAT_W-1:0] wr_beat_r;
+  reg  [  BEAT_W-1:0] wr_peer_beat_r;
+  reg  [  SEEN_W-1:0] wr_seen_r;
   reg  [   PTR_W-1:0] wr_bin_r;
   reg  [   PTR_W-1:0] wr_gray_r;
   reg  [   PTR_W-1:0] wr_peer_gray_r;
   wire                wr_peer_ready;
-  wire                wr_peer_echo;
+  wire [  BEAT_W-1:0] wr_peer_beat;
   wire [   PTR_W-1:0] wr_peer_gray_sync;
   wire                wr_active;
   wire [   PTR_W-1:0] wr_level;
@@ -61,12 +68,15 @@ module vp_afifo #(
   // read side state
   reg                 rd_ready_r;
   reg  [SETTLE_W-1:0] rd_settle_r;
+  reg  [  BEAT_W-1:0] rd_beat_r;
+  reg  [  BEAT_W-1:0] rd_peer_beat_r;
+  reg  [  SEEN_W-1:0] rd_seen_r;
   reg  [   PTR_W-1:0] rd_bin_r;
   reg  [   PTR_W-1:0] rd_gray_r;
   reg  [   PTR_W-1:0] rd_peer_gray_r;
   reg                 rd_out_valid_r;
   wire                rd_peer_ready;
-  wire                rd_peer_echo;
+  wire [  BEAT_W-1:0] rd_peer_beat;
   wire [   PTR_W-1:0] rd_peer_gray_sync;
   wire                rd_active;
   wire                rd_empty;
@@ -81,12 +91,12 @@ module vp_afifo #(
   );
 
   vp_sync2 #(
-      .RESET_VALUE(1'b1)
-  ) u_wr_echo_sync (
+      .WIDTH(BEAT_W)
+  ) u_wr_beat_sync (
       .clk_i  (wr_clk_i),
       .rst_n_i(wr_rst_n_i),
-      .data_i (rd_peer_ready),
-      .data_o (wr_peer_echo)
+      .data_i (rd_beat_r),
+      .data_o (wr_peer_beat)
   );
 
   vp_sync2 #(
@@ -106,12 +116,12 @@ module vp_afifo #(
   );
 
   vp_sync2 #(
-      .RESET_VALUE(1'b1)
-  ) u_rd_echo_sync (
+      .WIDTH(BEAT_W)
+  ) u_rd_beat_sync (
       .clk_i  (rd_clk_i),
       .rst_n_i(rd_rst_n_i),
-      .data_i (wr_peer_ready),
-      .data_o (rd_peer_echo)
+      .data_i (wr_beat_r),
+      .data_o (rd_peer_beat)
   );
 
   vp_sync2 #(
@@ -147,18 +157,34 @@ module vp_afifo #(
   assign wr_level  = wr_bin_r - to_binary(wr_peer_gray_r);
   assign wr_push   = wr_en_i & wr_active;
 
+  // The other side's stale flag and pointer are flushed only by its own
+  // clock, which can stop. A side leaving reset therefore waits for four steps
+  // of the other side's beat, which steps only while that side is inactive,
+  // and then for a pointer view taken after them that reads zero.
   always @(posedge wr_clk_i or negedge wr_rst_n_i) begin
     if (!wr_rst_n_i) begin
-      wr_settle_r <= {SETTLE_W{1'b0}};
-      wr_ready_r  <= 1'b0;
+      wr_settle_r    <= {SETTLE_W{1'b0}};
+      wr_ready_r     <= 1'b0;
+      wr_beat_r      <= {BEAT_W{1'b0}};
+      wr_peer_beat_r <= {BEAT_W{1'b0}};
+      wr_seen_r      <= {SEEN_W{1'b0}};
     end else begin
+      if (!wr_active) begin
+        wr_beat_r <= {wr_beat_r[0], !wr_beat_r[1]};
+      end
+      wr_peer_beat_r <= wr_peer_beat;
+
       if (wr_settle_r != SETTLE_DONE) begin
         wr_settle_r <= wr_settle_r + 1'b1;
       end
 
-      // leave the flush once the read side has seen it
-      if (wr_settle_r == SETTLE_DONE && !wr_peer_echo && wr_peer_gray_r == {PTR_W{1'b0}} &&
-          wr_clear_i) begin
+      if (wr_settle_r >= SETTLE_SAMPLED && wr_peer_beat != wr_peer_beat_r &&
+          wr_seen_r != SEEN_DONE) begin
+        wr_seen_r <= wr_seen_r + 1'b1;
+      end
+
+      if (wr_settle_r == SETTLE_DONE && wr_seen_r == SEEN_DONE &&
+          wr_peer_gray_r == {PTR_W{1'b0}} && wr_clear_i) begin
         wr_ready_r <= 1'b1;
       end
     end
@@ -203,15 +229,28 @@ module vp_afifo #(
 
   always @(posedge rd_clk_i or negedge rd_rst_n_i) begin
     if (!rd_rst_n_i) begin
-      rd_settle_r <= {SETTLE_W{1'b0}};
-      rd_ready_r  <= 1'b0;
+      rd_settle_r    <= {SETTLE_W{1'b0}};
+      rd_ready_r     <= 1'b0;
+      rd_beat_r      <= {BEAT_W{1'b0}};
+      rd_peer_beat_r <= {BEAT_W{1'b0}};
+      rd_seen_r      <= {SEEN_W{1'b0}};
     end else begin
+      if (!rd_active) begin
+        rd_beat_r <= {rd_beat_r[0], !rd_beat_r[1]};
+      end
+      rd_peer_beat_r <= rd_peer_beat;
+
       if (rd_settle_r != SETTLE_DONE) begin
         rd_settle_r <= rd_settle_r + 1'b1;
       end
 
-      if (rd_settle_r == SETTLE_DONE && !rd_peer_echo && rd_peer_gray_r == {PTR_W{1'b0}} &&
-          rd_clear_i) begin
+      if (rd_settle_r >= SETTLE_SAMPLED && rd_peer_beat != rd_peer_beat_r &&
+          rd_seen_r != SEEN_DONE) begin
+        rd_seen_r <= rd_seen_r + 1'b1;
+      end
+
+      if (rd_settle_r == SETTLE_DONE && rd_seen_r == SEEN_DONE &&
+          rd_peer_gray_r == {PTR_W{1'b0}} && rd_clear_i) begin
         rd_ready_r <= 1'b1;
       end
     end

@@ -1201,6 +1201,60 @@ module tb_mac;
     check(tx_checked == 1 && tx_stamps_checked == 1, "tx frame after the ref reset");
   endtask
 
+  // The rx clock stops in the middle of a frame with the write pointer at a
+  // given value, the ref side is reset and released during the stop, and the
+  // rx clock then resumes fast with the frame still arriving. The words written
+  // right after the resume belong to the ended session and must never come
+  // out, and the frames after it must all pass.
+  task automatic test_ref_rx_stop();
+    int  checked;
+    int  guard;
+    int  stop_at [4] = '{0, 0, 31, 1};
+    real phases  [4] = '{2000.0, 9000.0, 5000.0, 13000.0};
+    for (int round = 0; round < 4; round++) begin
+      set_phase(phases[round]);
+
+      // Stop inside a frame whose SFD count is zero, so that the ref side has
+      // no SFD pending and only the FIFO handshake holds it back. The phase
+      // moves with the stop, so these stamps are not checked.
+      check_stamps = 1'b0;
+      mark_droppable = 1'b1;
+      guard = 0;
+      do begin
+        if (oq.size() < 400) queue_frame(600, 1, 7, 0, -2, 1);
+        @(negedge clk_rx);
+        guard++;
+        if (guard > 100000) $fatal(1, "round %0d: no stop point found", round);
+      end while (!(oq.size() > 100 && dut.u_rx.in_frame_r && dut.sfd_count == '0 &&
+                   dut.u_fifo.wr_bin_r == 5'(stop_at[round])));
+      mark_droppable = 1'b0;
+      rx_stop = 1'b1;
+      $display("tb_mac: round %0d, rx clock stopped at %0t", round, $realtime);
+      repeat (4) @(posedge clk_ref);
+      rst_ref_raw_n = 1'b0;
+      repeat (10) @(posedge clk_ref);
+      rst_ref_raw_n = 1'b1;
+      repeat (60) @(posedge clk_ref);
+      check(!dut.u_fifo.rd_active, "ref side came up with the rx clock stopped");
+      // a recovered clock can come back with short cycles, so the first rx
+      // edges fall faster than the ref edges that sample them
+      rx_period = 10000.0;
+      rx_stop   = 1'b0;
+      $display("tb_mac: round %0d, rx clock resumed at %0t", round, $realtime);
+      repeat (6) @(posedge clk_rx);
+      rx_period = 16000.0;
+      wait_link(1'b1, 200);
+      wait_rx_idle(50);
+      set_phase(phases[round]);
+      check_stamps = 1'b1;
+      checked = frames_checked;
+      for (int k = 0; k < 20; k++) queue_frame(64 + $urandom % 100, 1, 1 + $urandom % 7, 0, -2, 1);
+      drain(100);
+      check(frames_checked - checked == 20, $sformatf(
+            "round %0d: %0d frames after the stop", round, frames_checked - checked));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "rx_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1220,6 +1274,7 @@ module tb_mac;
       "rx_reset":       test_rx_reset();
       "ref_reset":      test_ref_reset();
       "rx_reset_first": test_rx_reset_first();
+      "ref_rx_stop":    test_ref_rx_stop();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
