@@ -148,5 +148,5 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
    * - C1 receive FIFO after a clock stop
      - high
      - Found by model checking. The rx clock stops with both sides up, the ref side is reset and released during the stop, and the rx clock resumes with a word to write. The rx side still holds the old ready flag in its synchronizer and accepts the word. The ref side comes up on an echo of its reset and a zero write pointer that were both sampled before the rx side had seen the reset, reads that word, and then reads about 30 words that were never written, because the flushed write pointer is behind its own read pointer. A write session that the ref side never saw, followed by an rx reset while the ref clock is slow, leaves a stale write pointer in the ref side's synchronizer in the same way.
-     - Each side steps a Gray beat while it is inactive, and a side leaving reset waits for four steps of the other side's beat before it trusts the other side's pointer. By then the other side has taken the dropped ready flag and cleared its pointer (Resets of the Ethernet MAC).
+     - Each side toggles a beat flag while it is inactive, and a side leaving reset waits for three toggles of the other side's beat before it trusts the other side's pointer. By then the other side has taken the dropped ready flag and cleared its pointer (Resets of the Ethernet MAC).
      - ``afifo:clock_stop`` of ``make formal``, ``mac/ref_rx_stop``, ``mac/ref_reset``, ``mac/rx_reset``, ``mac/rx_reset_first``

@@ -339,7 +339,8 @@ Proof                    Property                                               
                          time, and nothing is written or read on a side that is in
                          reset or flushed
 ``afifo:startup``        the same as ``afifo:bmc`` from the power-up reset             abc bmc3          depth 32
-``afifo:clock_stop``     the same with the write clock free to stop                   abc pdr           unbounded, fails
+``afifo:clock_stop``     the same with both clocks free, so either can stop or run    abc pdr           unbounded
+                         at any rate against the other
 ``hold_xfer:prove``      vp_hold_xfer: one delivery per accepted request, no request  abc pdr           unbounded
                          while one is crossing, the delivered word is the requested
                          one and the held word does not change while it crosses
@@ -380,7 +381,7 @@ Proof                    Assumptions
                          handshake (``prove``, ``bmc``), no reset follows it in
                          ``prove``, the writer honours ``wr_full_o``, and
                          neither clock has three rising edges between two of the other
-                         (both clocks run at 62.5 MHz)
+                         (both clocks run at 62.5 MHz), except in ``clock_stop``
 ``hold_xfer:prove``      both sides start in reset, clocks and resets otherwise free
 ``gray_sync:prove``      source events at least two source cycles apart
 ``ptp_slave``            receive commits at least 2 cycles apart (8 for ``progress``),
@@ -398,26 +399,23 @@ In the assembler proof the stamps, timestamps and transmit stamps carry their
 own sequenceId, epochs and coarse flag in low bits that the assembler only
 stores, so the released record shows where each part came from.
 
-Resets make the FIFO proofs bounded. abc pdr did not converge within five
-minutes on the two-clock model, and the helper assertions that close
-``afifo:prove`` hold only after the handshake, so a reset of either side is
-checked by ``afifo:bmc`` and ``afifo:startup`` alone. Depths are counted in
+The helper assertions that close ``afifo:prove`` hold only after the
+handshake, so with both clocks bound to 62.5 MHz a reset of either side is
+checked by ``afifo:bmc`` and ``afifo:startup`` alone. ``afifo:clock_stop``
+checks resets of either side without a depth bound and without the clock
+bound, from the power-up reset. Depths are counted in
 solver steps, in which each clock edge takes at least two steps.
 ``afifo:bmc`` starts in the state that the reset handshake leaves, with both
 sides up and the FIFO empty, so that its depth is spent on traffic and on
 later resets. Its cover task reaches a tracked word read back at step 11, a
 full FIFO at step 16, and words read after a new handshake that follows a
-write side reset at step 26 and a read side reset at step 29.
+write side reset at step 27 and a read side reset at step 29.
 ``afifo:startup`` checks the same properties through the handshake after the
 power-up reset.
 
-``afifo:clock_stop`` is listed in ``dv/formal/known_failures`` and reported as
-XFAIL. When the write clock stops while both sides are up, the read side is
-reset and comes up again, and the write clock then resumes with a write in its
-first cycle, the write side still takes the old read side as up and accepts
-the word. The read side becomes ready while that write pointer is still in its
-synchronizer, reads the word, and then sees the flushed write pointer behind
-its own, so it reads a full FIFO of words that were never written.
+``afifo:clock_stop`` found the stale session of review case C1 (see the
+design review) and passes with the beat rule of the Resets section of the
+Ethernet MAC.
 
 Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (240 by default), two at a
 time (``VP_FORMAL_JOBS``), in ``build/formal/PROOF/TASK``. The target prints

@@ -275,16 +275,16 @@ of the other side's flag are both set. A side whose view of the other side's
 flag falls flushes its pointers and its state at once. The SFD counter is
 cleared while the write side is flushed.
 
-Each side also runs a two-bit Gray beat, which steps in every cycle of its
-own clock in which that side is not active. A side leaving reset stays
-flushed until it has seen four steps of the other side's beat and then finds
-the other side's pointer at zero. The rx clock stops whenever the link's
+Each side also has a beat flag, which toggles in every cycle of its own
+clock in which that side is not active. A side leaving reset stays flushed
+until it has seen three toggles of the other side's beat and then finds the
+other side's pointer at zero. The rx clock stops whenever the link's
 recovered clock goes away, and either clock can run slow, so the other side
 can hold a stale ready flag and pointer in its synchronizers for as long as
-its clock is stopped. Four steps are enough for the other side to have taken
-the dropped ready flag through its synchronizer and to have cleared its
-pointer, because it steps only while inactive and clears its pointer in every
-such cycle. A word of an ended session is therefore never read in a new one,
+its clock is stopped. Three toggles are enough for the other side to have
+taken the dropped ready flag through its synchronizer and to have cleared its
+pointer, because it toggles only while inactive and clears its pointer in
+every such cycle. A word of an ended session is therefore never read in a new one,
 and a reset of any length on either side is always seen. When the ref side is reset while the
 rx clock is stopped, the rx side can still accept up to two words in the
 first cycles after its clock resumes. Those words belong to the ended session

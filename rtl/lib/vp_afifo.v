@@ -27,9 +27,8 @@ module vp_afifo #(
   localparam integer SETTLE_W = 3;
   localparam [SETTLE_W-1:0] SETTLE_DONE = {SETTLE_W{1'b1}};
   localparam [SETTLE_W-1:0] SETTLE_SAMPLED = 3'd3;
-  localparam integer BEAT_W = 2;
-  localparam integer SEEN_W = 3;
-  localparam [SEEN_W-1:0] SEEN_DONE = 3'd4;
+  localparam integer SEEN_W = 2;
+  localparam [SEEN_W-1:0] SEEN_DONE = 2'd3;
 
   function automatic [PTR_W-1:0] to_gray;
     input [PTR_W-1:0] value;
@@ -52,14 +51,14 @@ module vp_afifo #(
   // write side state
   reg                 wr_ready_r;
   reg  [SETTLE_W-1:0] wr_settle_r;
-  reg  [  BEAT_W-1:0] wr_beat_r;
-  reg  [  BEAT_W-1:0] wr_peer_beat_r;
+  reg                 wr_beat_r;
+  reg                 wr_peer_beat_r;
   reg  [  SEEN_W-1:0] wr_seen_r;
   reg  [   PTR_W-1:0] wr_bin_r;
   reg  [   PTR_W-1:0] wr_gray_r;
   reg  [   PTR_W-1:0] wr_peer_gray_r;
   wire                wr_peer_ready;
-  wire [  BEAT_W-1:0] wr_peer_beat;
+  wire                wr_peer_beat;
   wire [   PTR_W-1:0] wr_peer_gray_sync;
   wire                wr_active;
   wire [   PTR_W-1:0] wr_level;
@@ -68,15 +67,15 @@ module vp_afifo #(
   // read side state
   reg                 rd_ready_r;
   reg  [SETTLE_W-1:0] rd_settle_r;
-  reg  [  BEAT_W-1:0] rd_beat_r;
-  reg  [  BEAT_W-1:0] rd_peer_beat_r;
+  reg                 rd_beat_r;
+  reg                 rd_peer_beat_r;
   reg  [  SEEN_W-1:0] rd_seen_r;
   reg  [   PTR_W-1:0] rd_bin_r;
   reg  [   PTR_W-1:0] rd_gray_r;
   reg  [   PTR_W-1:0] rd_peer_gray_r;
   reg                 rd_out_valid_r;
   wire                rd_peer_ready;
-  wire [  BEAT_W-1:0] rd_peer_beat;
+  wire                rd_peer_beat;
   wire [   PTR_W-1:0] rd_peer_gray_sync;
   wire                rd_active;
   wire                rd_empty;
@@ -90,9 +89,7 @@ module vp_afifo #(
       .data_o (wr_peer_ready)
   );
 
-  vp_sync2 #(
-      .WIDTH(BEAT_W)
-  ) u_wr_beat_sync (
+  vp_sync2 u_wr_beat_sync (
       .clk_i  (wr_clk_i),
       .rst_n_i(wr_rst_n_i),
       .data_i (rd_beat_r),
@@ -115,9 +112,7 @@ module vp_afifo #(
       .data_o (rd_peer_ready)
   );
 
-  vp_sync2 #(
-      .WIDTH(BEAT_W)
-  ) u_rd_beat_sync (
+  vp_sync2 u_rd_beat_sync (
       .clk_i  (rd_clk_i),
       .rst_n_i(rd_rst_n_i),
       .data_i (wr_beat_r),
@@ -158,19 +153,19 @@ module vp_afifo #(
   assign wr_push   = wr_en_i & wr_active;
 
   // The other side's stale flag and pointer are flushed only by its own
-  // clock, which can stop. A side leaving reset therefore waits for four steps
-  // of the other side's beat, which steps only while that side is inactive,
-  // and then for a pointer view taken after them that reads zero.
+  // clock, which can stop. A side leaving reset therefore waits for three
+  // toggles of the other side's beat, which toggles only while that side is
+  // inactive, and then for a pointer view taken after them that reads zero.
   always @(posedge wr_clk_i or negedge wr_rst_n_i) begin
     if (!wr_rst_n_i) begin
       wr_settle_r    <= {SETTLE_W{1'b0}};
       wr_ready_r     <= 1'b0;
-      wr_beat_r      <= {BEAT_W{1'b0}};
-      wr_peer_beat_r <= {BEAT_W{1'b0}};
+      wr_beat_r      <= 1'b0;
+      wr_peer_beat_r <= 1'b0;
       wr_seen_r      <= {SEEN_W{1'b0}};
     end else begin
       if (!wr_active) begin
-        wr_beat_r <= {wr_beat_r[0], !wr_beat_r[1]};
+        wr_beat_r <= !wr_beat_r;
       end
       wr_peer_beat_r <= wr_peer_beat;
 
@@ -231,12 +226,12 @@ module vp_afifo #(
     if (!rd_rst_n_i) begin
       rd_settle_r    <= {SETTLE_W{1'b0}};
       rd_ready_r     <= 1'b0;
-      rd_beat_r      <= {BEAT_W{1'b0}};
-      rd_peer_beat_r <= {BEAT_W{1'b0}};
+      rd_beat_r      <= 1'b0;
+      rd_peer_beat_r <= 1'b0;
       rd_seen_r      <= {SEEN_W{1'b0}};
     end else begin
       if (!rd_active) begin
-        rd_beat_r <= {rd_beat_r[0], !rd_beat_r[1]};
+        rd_beat_r <= !rd_beat_r;
       end
       rd_peer_beat_r <= rd_peer_beat;
 

@@ -182,11 +182,11 @@ module afifo_prove #(
   // resets.
   always_comb begin
     if (!wr_started || !rd_started) begin
-      assume (u_dut.wr_settle_r == 3'd7 && u_dut.wr_seen_r == 3'd4 && u_dut.wr_ready_r);
+      assume (u_dut.wr_settle_r == 3'd7 && u_dut.wr_seen_r == 2'd3 && u_dut.wr_ready_r);
       assume (u_dut.u_wr_ready_sync.sync_meta_r && u_dut.u_wr_ready_sync.sync_out_r);
       assume (u_dut.u_wr_ptr_sync.sync_meta_r == '0 && u_dut.u_wr_ptr_sync.sync_out_r == '0);
       assume (u_dut.wr_peer_gray_r == '0 && u_dut.wr_bin_r == '0 && u_dut.wr_gray_r == '0);
-      assume (u_dut.rd_settle_r == 3'd7 && u_dut.rd_seen_r == 3'd4 && u_dut.rd_ready_r);
+      assume (u_dut.rd_settle_r == 3'd7 && u_dut.rd_seen_r == 2'd3 && u_dut.rd_ready_r);
       assume (u_dut.u_rd_ready_sync.sync_meta_r && u_dut.u_rd_ready_sync.sync_out_r);
       assume (u_dut.u_rd_ptr_sync.sync_meta_r == '0 && u_dut.u_rd_ptr_sync.sync_out_r == '0);
       assume (u_dut.rd_peer_gray_r == '0 && u_dut.rd_bin_r == '0 && u_dut.rd_gray_r == '0);
@@ -270,7 +270,7 @@ module afifo_prove #(
   always_comb begin
     assert (u_dut.wr_ready_r && u_dut.rd_ready_r && wr_active_o && rd_active_o);
     assert (u_dut.wr_settle_r == 3'd7 && u_dut.rd_settle_r == 3'd7);
-    assert (u_dut.wr_seen_r == 3'd4 && u_dut.rd_seen_r == 3'd4);
+    assert (u_dut.wr_seen_r == 2'd3 && u_dut.rd_seen_r == 2'd3);
     assert (u_dut.u_wr_ready_sync.sync_meta_r && u_dut.u_wr_ready_sync.sync_out_r);
     assert (u_dut.u_rd_ready_sync.sync_meta_r && u_dut.u_rd_ready_sync.sync_out_r);
     assert (u_dut.wr_gray_r == (wr_bin ^ (wr_bin >> 1)));
