@@ -21,7 +21,8 @@ Benches
 Bench                      What it checks                                           Expected values from
 =========================  =======================================================  ==================================
 ``dv/units/mac``           framing, FCS, end status, FIFO limits, both-edge         zlib, the bench's timing model
-                           timestamps across the phase, link, resets
+                           timestamps across the phase, link, resets, a ref reset
+                           while the rx clock is stopped
 ``dv/units/ptp``,          codec of every message, every drop reason, line rate,    C model codec and assembler,
 ``dv/units/ptp_slave``     Delay_Resp queue, assembler rules, writers, timeouts     tshark on a pcap
 ``dv/units/tod``           trim, steps, set, PPS, external capture, 10 MHz window   bench model written from the spec
@@ -31,8 +32,8 @@ Bench                      What it checks                                       
 ``dv/units/dmtd_meta``     and helper-unlock clearing, resets
 ``dv/units/servo``         every DAC code and step request, bit for bit             C model servo
 ``dv/units/servo_smoke``   acquire, steps, holdover causes and exits, master paths  ideal plant in the bench
-``dv/units/osc``           clamp, slew against the last code, SPI modes, holdover   bench model written from the spec
-                           average, ref reset in mid-frame
+``dv/units/osc``           clamp (MIN above MAX too), slew against the last code,   C model clamp and slew, bench
+                           SPI modes, holdover average, ref reset in mid-frame      model written from the spec
 ``dv/units/csr``           every register, strobes, counters, interrupts, snapshot  ``sw/vp_regs.h`` and a cycle model
 ``dv/top/single_node``     robustness target, corner cases, registers and resets    C model codec and assembler
                            through the top level
@@ -356,9 +357,10 @@ Proof                    Property                                               
                          release still held
 ``ptp_slave:progress``   a complete slot is released or discarded within 6 cycles     smtbmc bitwuzla   unbounded, k = 10
 ``osc:prove``            vp_osc: every code loaded into either shifter is within      smtbmc bitwuzla   unbounded, k = 4
-                         SLEW of the last code sent and within the clamp, unless the
-                         slew still holds it on its way into the clamp, and the last
-                         code output is the last code sent
+                         SLEW of the last code sent and within the clamp (exactly
+                         MAX when MIN is above MAX), unless the slew still holds it
+                         on its way into the clamp, and the last code output is the
+                         last code sent
 ``tod:prove``            vp_tod: the time advances by the increment of the trim two   smtbmc bitwuzla   unbounded, k = 3
                          cycles back, and otherwise changes only to exactly the
                          oldest waiting step or set, with ``tod_stepped_o``,
@@ -391,7 +393,7 @@ Proof                    Assumptions
                          the master never repeats a Sync id while a slot holds it and no
                          slot lives through a wrap of the Delay_Req ids (the timeouts of
                          the exchange models), and for ``progress`` ``rec_ready_i`` high
-``osc:prove``            power-on reset first, MIN never above MAX
+``osc:prove``            power-on reset first
 ``tod:prove``            reset first
 =======================  ===================================================================
 

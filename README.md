@@ -120,16 +120,16 @@ that merged it, so no figure here is from it. The layout figure is from
 | slave PPS offset with a master trim of one unit | as the second target | mean 11.4 ps, deviation 3.4 ps | `make test` (`two_node/s3_trim`) |
 | line and branch coverage of rtl/ | 90% each | lines 99.2%, branches 97.3%, one exclusion | `make coverage` |
 | cover points of `doc/verification_plan.rst` hit | every point | 269 of 269 | `make coverage` |
-| formal proofs | every proof passes | 15 pass, 1 fails (`afifo:clock_stop`, listed below); depths in `doc/verification_plan.rst` | `make formal` |
+| formal proofs | every proof passes | 15 passed and `afifo:clock_stop` failed before the receive FIFO fix; after it every afifo and osc task passes, run alone, and the other tasks were not rerun; depths in `doc/verification_plan.rst` | `make formal` |
 | planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 34 rows; the 30 earlier rows gave 25 killed, 3 equivalent, 2 waived; the four vp_osc rows are killed; a full `make mutants` was not run on the merged design | `make mutants` |
 | cells, full default design | | 135,730 (before this change set) | `make synth` |
 | vp_osc layout | all nets routed, no DRC, no negative slack | 5,390 cells, 69,058 um^2, 36.3%, 0 DRC, 0 unrouted; ref setup 6.229 / 9.987 ns, hold 0.271 / 0.127 ns (slow / fast) | `make pnr UNITS=vp_osc` |
 
 ## Known issues
 
-No release is claimed: the receive FIFO fault below can corrupt data, the
-master's relock to the external reference fails in the testbench, and the
-layout has not finished for seven of the eight units.
+No release is claimed: the master's relock to the external reference fails
+in the testbench, and the layout has not finished for seven of the eight
+units.
 
 - Failing runs, kept in the suite and listed in `dv/known_failures`
   (reported as XFAIL):
@@ -151,12 +151,6 @@ layout has not finished for seven of the eight units.
   first form of the stamp rule: lock after 743 beats, time of day mean
   0.1 ps, deviation 3.6 ps. It has not been run with rule F5 and the record
   check.
-- `afifo:clock_stop` in `make formal` fails (listed in
-  `dv/formal/known_failures`). With the write (rx) clock stopped and the
-  read side reset during the stop, the write side still sees the old read
-  ready when its clock resumes, accepts a word of the dead session, and the
-  read side then delivers that word and about 30 words that were never
-  written. With both clocks running, the bounded proofs find nothing.
 - Layout: only vp_osc has finished (`make pnr UNITS=vp_osc`, 2.1 hours on one
   shared core). Layouts of vp_cal, vp_servo and vp_ptp were stopped in
   detailed routing after about three hours on a machine shared with the
