@@ -417,7 +417,9 @@ power-up reset.
 
 ``afifo:clock_stop`` found the stale session of review case C1 (see the
 design review) and passes with the beat rule of the Resets section of the
-Ethernet MAC.
+Ethernet MAC. It took 273 s of processor time (457 s on a loaded machine),
+which is more than the default limit, so ``make formal`` reports it as a
+time-out unless ``VP_FORMAL_TIMEOUT`` is at least 600.
 
 Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (240 by default), two at a
 time (``VP_FORMAL_JOBS``), in ``build/formal/PROOF/TASK``. The target prints
