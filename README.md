@@ -120,7 +120,7 @@ that merged it, so no figure here is from it. The layout figure is from
 | slave PPS offset with a master trim of one unit | as the second target | mean 11.4 ps, deviation 3.4 ps | `make test` (`two_node/s3_trim`) |
 | line and branch coverage of rtl/ | 90% each | lines 99.2%, branches 97.3%, one exclusion | `make coverage` |
 | cover points of `doc/verification_plan.rst` hit | every point | 269 of 269 | `make coverage` |
-| formal proofs | every proof passes | 15 passed and `afifo:clock_stop` failed before the receive FIFO fix; after it every afifo and osc task passes, run alone, and the other tasks were not rerun; depths in `doc/verification_plan.rst` | `make formal` |
+| formal proofs | every proof passes | 15 passed and `afifo:clock_stop` failed before the receive FIFO fix; after it every afifo and osc task passes, run alone, with `afifo:clock_stop` taking 273 s of processor time, above the default limit of 240 s; the other tasks were not rerun; depths in `doc/verification_plan.rst` | `make formal` |
 | planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 34 rows; the 30 earlier rows gave 25 killed, 3 equivalent, 2 waived; the four vp_osc rows are killed; a full `make mutants` was not run on the merged design | `make mutants` |
 | cells, full default design | | 135,730 (before this change set) | `make synth` |
 | vp_osc layout | all nets routed, no DRC, no negative slack | 5,390 cells, 69,058 um^2, 36.3%, 0 DRC, 0 unrouted; ref setup 6.229 / 9.987 ns, hold 0.271 / 0.127 ns (slow / fast) | `make pnr UNITS=vp_osc` |
