@@ -7,7 +7,8 @@ added S1 to S6, and model checking of the exchange protocol added M1 to M3.
 A review of the RTL found the stale stamp phase (R11). Its fix changed the
 architecture, so the new rule was reviewed in the same way before it was
 built, which added T1 to T5. Reasoning about the assembler with the Follow_Up
-timeout off found U1.
+timeout off found U1, and model checking of the receive FIFO with a stopped
+clock found C1.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -150,3 +151,8 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - With ``cfg_fup_timeout_i`` at 0, a slot with t4 and no t1 in slot 1 stays while every later exchange is discarded without a release (coarse t4). When the Sync ids come round to its seq, the Follow_Up of the new Sync matches both slots, slot 1 takes it, and the old t2, t3 and t4 are released with the new t1.
      - A Sync that is not newer than the seq of the slot left beside it discards that slot. Every accepted Sync is at most 0x7FFF ahead of the last one, so the slot goes before its id can come round, at most one slot matches a Follow_Up, and the two slots never hold the same seq.
      - ``ptp_slave/fup_off_wrap``, ``ptp/fup_off_wrap``, ``ptp_slave:prove`` of ``make formal`` with repeated Sync ids allowed
+   * - C1 receive FIFO after a clock stop
+     - high
+     - Found by model checking. The rx clock stops with both sides up, the ref side is reset and released during the stop, and the rx clock resumes with a word to write. The rx side still holds the old ready flag in its synchronizer and accepts the word. The ref side comes up on an echo of its reset and a zero write pointer that were both sampled before the rx side had seen the reset, reads that word, and then reads about 30 words that were never written, because the flushed write pointer is behind its own read pointer. A write session that the ref side never saw, followed by an rx reset while the ref clock is slow, leaves a stale write pointer in the ref side's synchronizer in the same way.
+     - Each side toggles a beat flag while it is inactive, and a side leaving reset waits for three toggles of the other side's beat before it trusts the other side's pointer. By then the other side has taken the dropped ready flag and cleared its pointer (Resets of the Ethernet MAC).
+     - ``afifo:clock_stop`` of ``make formal``, ``mac/ref_rx_stop``, ``mac/ref_reset``, ``mac/rx_reset``, ``mac/rx_reset_first``

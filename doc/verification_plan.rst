@@ -32,7 +32,8 @@ Benches
 Bench                      What it checks                                           Expected values from
 =========================  =======================================================  ==================================
 ``dv/units/mac``           framing, FCS, end status, FIFO limits, both-edge         zlib, the bench's timing model
-                           timestamps across the phase, link, resets
+                           timestamps across the phase, link, resets, a ref reset
+                           while the rx clock is stopped
 ``dv/units/ptp``,          codec of every message, every drop reason, line rate,    C model codec and assembler,
 ``dv/units/ptp_slave``     Delay_Resp queue, assembler rules, writers, timeouts     tshark on a pcap
 ``dv/units/tod``           trim, steps, set, PPS, external capture, 10 MHz window   bench model written from the spec
@@ -42,8 +43,8 @@ Bench                      What it checks                                       
 ``dv/units/dmtd_meta``     and helper-unlock clearing, resets
 ``dv/units/servo``         every DAC code and step request, bit for bit             C model servo
 ``dv/units/servo_smoke``   acquire, steps, holdover causes and exits, master paths  ideal plant in the bench
-``dv/units/osc``           clamp, slew against the last code, SPI modes, holdover   bench model written from the spec
-                           average, ref reset in mid-frame
+``dv/units/osc``           clamp (MIN above MAX too), slew against the last code,   C model clamp and slew, bench
+                           SPI modes, holdover average, ref reset in mid-frame      model written from the spec
 ``dv/units/csr``           every register, strobes, counters, interrupts, snapshot  ``sw/vp_regs.h`` and a cycle model
 ``dv/top/single_node``     robustness target, corner cases, registers and resets    C model codec and assembler
                            through the top level
@@ -351,7 +352,8 @@ Proof                    Property                                               
                          time, and nothing is written or read on a side that is in
                          reset or flushed
 ``afifo:startup``        the same as ``afifo:bmc`` from the power-up reset             abc bmc3          depth 32
-``afifo:clock_stop``     the same with the write clock free to stop                   abc pdr           unbounded, fails
+``afifo:clock_stop``     the same with both clocks free, so either can stop or run    abc pdr           unbounded
+                         at any rate against the other
 ``hold_xfer:prove``      vp_hold_xfer: one delivery per accepted request, no request  abc pdr           unbounded
                          while one is crossing, the delivered word is the requested
                          one and the held word does not change while it crosses
@@ -367,9 +369,10 @@ Proof                    Property                                               
                          release still held
 ``ptp_slave:progress``   a complete slot is released or discarded within 6 cycles     smtbmc bitwuzla   unbounded, k = 10
 ``osc:prove``            vp_osc: every code loaded into either shifter is within      smtbmc bitwuzla   unbounded, k = 4
-                         SLEW of the last code sent and within the clamp, unless the
-                         slew still holds it on its way into the clamp, and the last
-                         code output is the last code sent
+                         SLEW of the last code sent and within the clamp (exactly
+                         MAX when MIN is above MAX), unless the slew still holds it
+                         on its way into the clamp, and the last code output is the
+                         last code sent
 ``tod:prove``            vp_tod: the time advances by the increment of the trim two   smtbmc bitwuzla   unbounded, k = 3
                          cycles back, and otherwise changes only to exactly the
                          oldest waiting step or set, with ``tod_stepped_o``,
@@ -392,7 +395,7 @@ Proof                    Assumptions
                          handshake (``prove``, ``bmc``), no reset follows it in
                          ``prove``, the writer honours ``wr_full_o``, and
                          neither clock has three rising edges between two of the other
-                         (both clocks run at 62.5 MHz)
+                         (both clocks run at 62.5 MHz), except in ``clock_stop``
 ``hold_xfer:prove``      both sides start in reset, clocks and resets otherwise free
 ``gray_sync:prove``      source events at least two source cycles apart
 ``ptp_slave``            receive commits at least 2 cycles apart (8 for ``progress``),
@@ -402,7 +405,7 @@ Proof                    Assumptions
                          no slot lives through a wrap of the Delay_Req ids (the
                          timeouts of the exchange models), and for ``progress``
                          ``rec_ready_i`` high
-``osc:prove``            power-on reset first, MIN never above MAX
+``osc:prove``            power-on reset first
 ``tod:prove``            reset first
 =======================  ===================================================================
 
@@ -410,28 +413,26 @@ In the assembler proof the stamps, timestamps and transmit stamps carry their
 own sequenceId, epochs and coarse flag in low bits that the assembler only
 stores, so the released record shows where each part came from.
 
-Resets make the FIFO proofs bounded. abc pdr did not converge within five
-minutes on the two-clock model, and the helper assertions that close
-``afifo:prove`` hold only after the handshake, so a reset of either side is
-checked by ``afifo:bmc`` and ``afifo:startup`` alone. Depths are counted in
+The helper assertions that close ``afifo:prove`` hold only after the
+handshake, so with both clocks bound to 62.5 MHz a reset of either side is
+checked by ``afifo:bmc`` and ``afifo:startup`` alone. ``afifo:clock_stop``
+checks resets of either side without a depth bound and without the clock
+bound, from the power-up reset. Depths are counted in
 solver steps, in which each clock edge takes at least two steps.
 ``afifo:bmc`` starts in the state that the reset handshake leaves, with both
 sides up and the FIFO empty, so that its depth is spent on traffic and on
 later resets. Its cover task reaches a tracked word read back at step 11, a
 full FIFO at step 16, and words read after a new handshake that follows a
-write side reset at step 26 and a read side reset at step 29.
+write side reset at step 27 and a read side reset at step 29.
 ``afifo:startup`` checks the same properties through the handshake after the
 power-up reset.
 
-``afifo:clock_stop`` is listed in ``dv/formal/known_failures`` and reported as
-XFAIL. When the write clock stops while both sides are up, the read side is
-reset and comes up again, and the write clock then resumes with a write in its
-first cycle, the write side still takes the old read side as up and accepts
-the word. The read side becomes ready while that write pointer is still in its
-synchronizer, reads the word, and then sees the flushed write pointer behind
-its own, so it reads a full FIFO of words that were never written.
+``afifo:clock_stop`` found the stale session of review case C1 (see the
+design review) and passes with the beat rule of the Resets section of the
+Ethernet MAC. It took 273 s of processor time (457 s on a loaded machine),
+which is why the default time limit of a task is 900 s.
 
-Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (240 by default) in
+Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (900 by default) in
 ``build/formal/PROOF/TASK``, two at a time under ``make formal``
 (``VP_FORMAL_JOBS``) and one to a slot of the shared pool under ``make ci``. The target prints
 one line per task and fails when a task fails, is undecided, times out, ends
