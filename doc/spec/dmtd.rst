@@ -314,8 +314,9 @@ The newest record is updated in the cycle of every ``smp_valid_o`` pulse:
   p = ``smp_rx_phase_o``, the slope s = ``smp_rx_period_o`` -
   ``smp_ref_period_o`` (signed, in tag steps per beat) and the code c =
   ``loc_last_i``, and its age restarts at zero. The calm count becomes zero
-  when \|``loc_last_i`` - c of the previous newest record\| exceeds
-  ``VP_STAMP_STEP``, and otherwise counts up to 2;
+  when the moved flag is set or \|``loc_last_i`` - c of the previous newest
+  record\| exceeds ``VP_STAMP_STEP``, and otherwise counts up to 2. The moved
+  flag is cleared;
 * a sample with ``smp_rx_ok_o`` high and either slip flag set marks the
   newest record unusable until the next sample of the first kind and sets
   the calm count to zero;
@@ -327,6 +328,12 @@ cycle with ``dmtd_up_o`` low (a dmtd reset seen there) and a cycle in which
 ``rx_avg_valid_o`` is low after a cycle in which it was high mark the record
 unusable and set the calm count to zero, also when a sample of the first
 kind arrives in the same cycle. A reset of the ref side also sets c to zero.
+
+The moved flag remembers a load beyond ``VP_STAMP_STEP`` between two
+records. It is set from the cycle after any cycle in which \|``loc_last_i`` - c\| exceeds
+``VP_STAMP_STEP`` and no record is taken, and it stays set until the next
+record is taken or the ref side is reset. A slip or a loss leaves it as it
+is.
 
 Let dev be ``rx_avg_o`` - 16 p taken modulo 16N as a two's complement value
 in [-8N, 8N). The stamp phase is known (``rx_stamp_fine_o`` high) in a cycle
@@ -340,8 +347,8 @@ F2     the newest record is usable and its age is at most 3N   3,072 / 49,152 re
        ref cycles
 F3     \|s\| <= ``S_MAX`` = N/256 tag steps per beat           4 / 64 (3.8 ppm / 0.24 ppm)
 F4     \|dev\| <= ``D_MAX`` = N/4 (0.25 ns)                     256 / 4,096 average units
-F5     the calm count is 2 and \|``loc_last_i`` - c\| <=          2,496 / 156 codes (default)
-       ``VP_STAMP_STEP``
+F5     the calm count is 2, the moved flag is clear, and      2,496 / 156 codes (default)
+       \|``loc_last_i`` - c\| <= ``VP_STAMP_STEP``
 =====  ======================================================  ===========================
 
 In that cycle ``rx_stamp_sel_o`` is the top two bits of p,
@@ -357,11 +364,19 @@ read zero.
 Bound. F3 limits the measured slope to N/256 tag steps per beat (0.0625 ns
 per beat at every N). The slope of a record is measured over the beat before
 it, so it cannot show a change of the local frequency made after that beat.
-F5 covers the changes made by this node: a load of the local DAC that moves
-the code by more than ``VP_STAMP_STEP`` from the code of the previous record
-makes the stamp phase unknown at once. The record that sees the load sets the
-calm count to zero, so the stamp phase stays unknown until the second record
-after that one, whose slope is measured wholly after the load.
+F5 covers the changes made by this node. A load of the local DAC that moves
+the code by more than ``VP_STAMP_STEP`` from the code of the newest record
+makes the stamp phase unknown at once, and the moved flag keeps it unknown
+when the code returns before the next sample. Such a load and return still
+move the phase by the frequency change times the time in between (1.17 ns
+for 4,000 codes held for 12,000 cycles at N = 2^14), while the code, the
+slope and the phase of the newest record show nothing of it. The record that
+follows the load sets the calm count to zero, so the stamp phase stays
+unknown until the second record after that one. The phase and the slope of
+the second record are measured at rx edges after the record that followed
+the load, and so after every code beyond ``VP_STAMP_STEP``. From the last
+such code the stamp phase is therefore unknown for two to three beats, and
+for longer when a sample carries no rx edge or a slip.
 ``VP_STAMP_STEP`` is the code change that moves the slope by N/256 steps per
 beat, so while the stamp phase is known the true slope is at most
 2 x N/256 + 2 steps per beat, with 2 steps for the jitter of the two periods.
@@ -383,7 +398,7 @@ the previous cycle, saturating at 6(N+1), and returns to zero in every cycle
 in which it did not. ``rx_stamp_calm_o`` is high while the counter is at
 6(N+1), and the slave sends a Delay_Req only while it is high (Protocol
 engine, Writers). A Delay_Req therefore leaves the slave at least six beats
-after its last large load. By then the master's newest record was taken at
+after its last large load, also when the code has since returned. By then the master's newest record was taken at
 least two beats after the load, even with one sample without an rx edge, so
 its slope is measured wholly after it, and the bound holds for the master's
 t4 as well.

@@ -1852,7 +1852,17 @@ static void test_stamp(void)
   out = stamp_hold(&st, 29999 + 2497);
   check(!out.fine, "a load of +(VP_STAMP_STEP + 1) is not fine in the next cycle", NULL);
   out = stamp_hold(&st, 29999);
-  check(out.fine, "the code back within VP_STAMP_STEP before a record: fine again", NULL);
+  check(!out.fine && st.moved, "the code back before a record: the moved flag keeps it coarse",
+        NULL);
+  out = stamp_coded(&st, 29999);
+  check(!out.fine && st.calm_count == 0 && !st.moved,
+        "first record after a load and its return: calm count 0", NULL);
+  out = stamp_coded(&st, 29999);
+  check(!out.fine && st.calm_count == 1, "second record after a load and its return: calm count 1",
+        NULL);
+  out = stamp_coded(&st, 29999);
+  check(out.fine && st.calm_count == 2, "third record after a load and its return: fine again",
+        NULL);
 
   // a slip marks the record unusable and zeroes the calm count, so F5 fails too
   out = stamp_sample(&st, 512, 0, 8192, 0, 1);
@@ -1887,19 +1897,38 @@ static void test_stamp(void)
   out = stamp_hold(&st, 30000 + 2497);
   check(!out.calm && st.calm_run == 0,
         "a load of VP_STAMP_STEP + 1 drops the calm output in the next cycle", NULL);
+  bad = 0;
+  for (int k = 0; k < 7 * (STAMP_N + 1); k++) {
+    bad += stamp_hold(&st, 30000).calm;
+  }
+  check(bad == 0 && st.moved && st.calm_run == 0,
+        "the code back with no record in between: no calm output", NULL);
+  stamp_coded(&st, 30000);
+  check(st.calm_count == 0 && !st.moved, "the record after the load and its return: calm count 0",
+        NULL);
+  stamp_coded(&st, 30000);
+  in = stamp_quiet(8192);
+  in.smp_valid = 1;
+  in.rx_ok = 1;
+  in.rx_phase = 512;
+  in.rx_period = STAMP_REF_PERIOD;
+  in.loc_last = 30000;
+  out = stamp_step(&st, &in);
+  check(!out.calm && st.calm_count == 2, "the third record brings the calm count to 2", NULL);
   fine_cycles = 0;
   while (!(out = stamp_hold(&st, 30000)).calm && fine_cycles < 7 * (STAMP_N + 1)) {
     fine_cycles++;
   }
-  check_i64("calm output 6(N + 1) cycles after the code returns", fine_cycles + 1,
+  check_i64("calm output 6(N + 1) cycles after the third record", fine_cycles + 1,
             6 * (STAMP_N + 1));
-  stamp_hold(&st, 30000 + 2497);
-  for (int k = 0; k < 6 * STAMP_N; k++) {
-    stamp_hold(&st, 30000);
-  }
   out = stamp_hold(&st, 30000 + 2497);
   check(!out.calm && st.calm_run == 0, "one cycle beyond VP_STAMP_STEP restarts the count",
         NULL);
+  out = stamp_coded(&st, 30000);
+  check(!out.fine && st.calm_count == 0,
+        "one cycle beyond VP_STAMP_STEP zeroes the calm count at the next record", NULL);
+  stamp_coded(&st, 30000);
+  stamp_coded(&st, 30000);
   for (int k = 0; k < 6 * STAMP_N + 6; k++) {
     stamp_hold(&st, 30000);
   }

@@ -741,6 +741,7 @@ typedef struct {
   uint32_t c;
   uint32_t age;
   int calm_count;
+  int moved;
   uint32_t calm_run;
   int avg_valid_last;
 } vp_stamp_t;

@@ -23,7 +23,7 @@ static uint32_t code_distance(uint32_t a, uint32_t b)
 
 int vp_stamp_f5(const vp_stamp_t *st, uint32_t loc_last)
 {
-  return st->calm_count == 2 && code_distance(loc_last, st->c) <= st->step;
+  return st->calm_count == 2 && !st->moved && code_distance(loc_last, st->c) <= st->step;
 }
 
 int32_t vp_stamp_dev(uint32_t avg, uint32_t p, int log2)
@@ -46,6 +46,7 @@ void vp_stamp_cycle(vp_stamp_t *st, const vp_stamp_in_t *in, vp_stamp_out_t *nex
   int32_t slope = st->s < 0 ? -st->s : st->s;
   int32_t spread = dev < 0 ? -dev : dev;
   int f5 = vp_stamp_f5(st, in->loc_last);
+  int moved;
 
   // F1 to F5 on the values of this cycle give the outputs of the next
   memset(next, 0, sizeof(*next));
@@ -69,12 +70,15 @@ void vp_stamp_cycle(vp_stamp_t *st, const vp_stamp_in_t *in, vp_stamp_out_t *nex
   if (st->age < (uint32_t)VP_STAMP_AGE_MAX(n)) {
     st->age++;
   }
+  // a load beyond the step counts even when the code returns before the next record
+  moved = st->moved || code_distance(in->loc_last, st->c) > st->step;
+  st->moved = moved;
   if (in->smp_valid && in->rx_ok) {
     if (in->rx_slip || in->ref_slip) {
       st->usable = 0;
       st->calm_count = 0;
     } else {
-      if (code_distance(in->loc_last, st->c) > st->step) {
+      if (moved) {
         st->calm_count = 0;
       } else if (st->calm_count < 2) {
         st->calm_count++;
@@ -84,6 +88,7 @@ void vp_stamp_cycle(vp_stamp_t *st, const vp_stamp_in_t *in, vp_stamp_out_t *nex
       st->s = vp_stamp_slope(in->rx_period, in->ref_period);
       st->c = in->loc_last & ((1u << VP_DAC_W) - 1);
       st->age = 0;
+      st->moved = 0;
     }
   }
 
