@@ -84,6 +84,8 @@ module vp_dmtd_stamp #(
   // local dac code against the newest record
   wire [CODE_DIFF_W-1:0] code_diff;
   wire                   code_ok;
+  wire                   code_moved;
+  reg                    code_moved_r;
   wire                   steady;
   reg  [     CALM_W-1:0] calm_count_r;
   reg                    calm_r;
@@ -109,6 +111,9 @@ module vp_dmtd_stamp #(
   assign code_diff = {1'b0, loc_last_i} - {1'b0, rec_code_r};
   assign code_ok = ($signed(code_diff) <= STEP_MAX) && ($signed(code_diff) >= -STEP_MAX);
 
+  // a load beyond the step counts until the next record, also after the code returns
+  assign code_moved = code_moved_r || !code_ok;
+
   // a loss in the cycle of a sample leaves the record unusable
   always @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -118,6 +123,7 @@ module vp_dmtd_stamp #(
       rec_age_r      <= AGE_SAT;
       rec_code_r     <= {VP_DAC_W{1'b0}};
       rec_calm_r     <= {COUNT_W{1'b0}};
+      code_moved_r   <= 1'b0;
       avg_valid_r    <= 1'b0;
     end else begin
       avg_valid_r <= avg_valid_i;
@@ -136,7 +142,8 @@ module vp_dmtd_stamp #(
       end else if (rec_age_r != AGE_SAT) begin
         rec_age_r <= rec_age_r + 1'b1;
       end
-      if (rec_lost || rec_slip || (rec_take && !code_ok)) begin
+      code_moved_r <= code_moved && !rec_take;
+      if (rec_lost || rec_slip || (rec_take && code_moved)) begin
         rec_calm_r <= {COUNT_W{1'b0}};
       end else if (rec_take && rec_calm_r != CALM_RECORDS) begin
         rec_calm_r <= rec_calm_r + 1'b1;
@@ -145,7 +152,7 @@ module vp_dmtd_stamp #(
   end
 
   // run of cycles with a steady local frequency
-  assign steady = (rec_calm_r == CALM_RECORDS) && code_ok;
+  assign steady = (rec_calm_r == CALM_RECORDS) && !code_moved;
 
   always @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin

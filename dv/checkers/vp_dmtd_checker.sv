@@ -154,12 +154,13 @@ module vp_dmtd_calm_checker #(
   bit started = 1'b0;
   initial #1 started = 1'b1;
 
-  // own copy of the newest record's code, age and calm count
+  // own copy of the newest record's code, age, calm count and moved flag
   logic take;
   logic slip;
   logic lost;
   logic avg_valid_q;
   logic [15:0] code_q;
+  logic moved_q;
   int calm_q;
   longint age_q;
   longint run_q;
@@ -172,19 +173,21 @@ module vp_dmtd_calm_checker #(
   assign lost = !dmtd_up_i || (avg_valid_q && !avg_valid_i);
   assign step = longint'(loc_last_i) - longint'(code_q);
   assign code_ok = step <= STEP && step >= -STEP;
-  assign f5 = calm_q == 2 && code_ok;
+  assign f5 = calm_q == 2 && code_ok && !moved_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       avg_valid_q <= 1'b0;
       code_q <= '0;
+      moved_q <= 1'b0;
       calm_q <= 0;
       age_q <= AGE_MAX + 1;
       run_q <= 0;
     end else begin
       avg_valid_q <= avg_valid_i;
       if (take) code_q <= loc_last_i;
-      if (lost || slip || (take && !code_ok)) calm_q <= 0;
+      moved_q <= !take && (moved_q || !code_ok);
+      if (lost || slip || (take && (!code_ok || moved_q))) calm_q <= 0;
       else if (take && calm_q < 2) calm_q <= calm_q + 1;
       if (take) age_q <= 0;
       else if (age_q <= AGE_MAX) age_q <= age_q + 1;
@@ -209,6 +212,11 @@ module vp_dmtd_calm_checker #(
   a_step_record_waits :
   assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
       take && !code_ok |=> !stamp_fine_o throughout (take [->2]));
+
+  // a large load between records, returned or not, holds fine low through three records
+  a_load_waits_three_records :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
+      !take && !code_ok |=> !stamp_fine_o throughout (take [->3]));
 
   // calm is high exactly after a full run of F5
   a_calm_after_run :
