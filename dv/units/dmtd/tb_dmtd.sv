@@ -504,6 +504,7 @@ module tb_dmtd;
   longint m_slope;
   longint m_age;
   longint m_code;
+  bit m_moved;
   int m_calm;
   longint m_run;
   bit m_calm_out;
@@ -543,6 +544,7 @@ module tb_dmtd;
     m_slope = 0;
     m_age = 0;
     m_code = 0;
+    m_moved = 1'b0;
     m_calm = 0;
     m_run = 0;
     m_calm_out = 1'b0;
@@ -605,7 +607,8 @@ module tb_dmtd;
     n = longint'(n_steps);
     dev = signed_mod(longint'(rx_avg) - 16 * m_phase, 16 * n);
     code_step = longint'(loc_last) - m_code;
-    steady = m_calm == 2 && code_step <= stamp_step && code_step >= -stamp_step;
+    m_moved = m_moved || code_step > stamp_step || code_step < -stamp_step;
+    steady = m_calm == 2 && !m_moved;
     fine = rx_avg_valid && m_usable && m_age <= 3 * n && m_slope <= n / 256 &&
         m_slope >= -n / 256 && dev <= n / 4 && dev >= -n / 4 && steady;
     m_fine = fine;
@@ -623,9 +626,10 @@ module tb_dmtd;
       m_slope = longint'(smp_rx_period) - longint'(smp_ref_period);
       m_age = 0;
       m_usable = 1'b1;
-      if (code_step > stamp_step || code_step < -stamp_step) m_calm = 0;
+      if (m_moved) m_calm = 0;
       else if (m_calm < 2) m_calm++;
       m_code = longint'(loc_last);
+      m_moved = 1'b0;
     end else begin
       m_age++;
       if (smp_valid && smp_rx_ok) begin
@@ -1393,6 +1397,12 @@ module tb_dmtd;
     expect_dropped("load one above the limit up");
     load_mid_beat(-stamp_step - 1);
     expect_dropped("load one above the limit down");
+
+    // a load above the limit counts even when the code returns before the next sample
+    load_mid_beat(stamp_step + 1);
+    ref_wait(n_steps / 4);
+    loc_last = 16'(longint'(loc_last) - stamp_step - 1);
+    expect_dropped("load one above the limit and back within a beat");
 
     // the limit is against the newest record, so a ramp below it per beat keeps calm
     for (int i = 0; i < 6; i++) begin
