@@ -6,7 +6,7 @@ worked concrete cases through it (R1 to R10). A second review of the plan
 added S1 to S6, and model checking of the exchange protocol added M1 to M3.
 A review of the RTL found the stale stamp phase (R11). Its fix changed the
 architecture, so the new rule was reviewed in the same way before it was
-built, which added T1 to T5.
+built, which added T1 to T5. A later run of the stamp testbench found T6.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -144,4 +144,8 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - A coarse stamp was up to 16.02 ns off under rx jitter, beyond the stated 16 ns, because the stamp places the counter change at exactly E + 48 ns. The second borrow did not say floor division, and three figures of the DDMTD section (reset hysteresis, beat period offset, pull-in slope) were wrong.
      - Both bounds include the rx clock's deviation over three cycles, the borrow uses the floor quotient, and the figures are corrected.
      - ``stamp/ppm_p20``, ``stamp/f3_edge``
-
+   * - T6 load that returns within a beat
+     - medium
+     - At N = 2^14 the local code goes up by 4,000 and back 12,000 cycles later, and down by 4,000 and back in the next beat. Each load moves the phase by 1.17 ns. F5 compared only the code of the current cycle with the newest record's code, so after the return the stamps were marked fine with the phase from before the load, up to 1.29 ns off against the 1 ns bound. A record whose rx edge came before the return also passed, because its code was already back.
+     - Rule F5 keeps a moved flag, set by any code more than ``VP_STAMP_STEP`` from the newest record's code and cleared by the next record, which then sets the calm count to zero. The stamp phase and the calm output stay low from the load until the second record after that one, whether or not the code has returned.
+     - ``stamp_n14/cancel``, ``stamp/cancel``, ``dmtd/stamp_calm_n10``, ``dmtd/stamp_calm_n14``, the model's self-test
