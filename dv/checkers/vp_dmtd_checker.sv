@@ -162,6 +162,7 @@ module vp_dmtd_calm_checker #(
   logic [15:0] code_q;
   logic moved_q;
   int calm_q;
+  int wait_q;
   longint age_q;
   longint run_q;
   longint step;
@@ -181,12 +182,15 @@ module vp_dmtd_calm_checker #(
       code_q <= '0;
       moved_q <= 1'b0;
       calm_q <= 0;
+      wait_q <= 0;
       age_q <= AGE_MAX + 1;
       run_q <= 0;
     end else begin
       avg_valid_q <= avg_valid_i;
       if (take) code_q <= loc_last_i;
       moved_q <= !take && (moved_q || !code_ok);
+      if (!code_ok) wait_q <= take ? 2 : 3;
+      else if (take && wait_q > 0) wait_q <= wait_q - 1;
       if (lost || slip || (take && (!code_ok || moved_q))) calm_q <= 0;
       else if (take && calm_q < 2) calm_q <= calm_q + 1;
       if (take) age_q <= 0;
@@ -213,10 +217,10 @@ module vp_dmtd_calm_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
       take && !code_ok |=> !stamp_fine_o throughout (take [->2]));
 
-  // a large load between records, returned or not, holds fine low through three records
+  // a large load, returned or not, keeps fine low until the third record after it
   a_load_waits_three_records :
   assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
-      !take && !code_ok |=> !stamp_fine_o throughout (take [->3]));
+      stamp_fine_o |-> $past(wait_q) == 0);
 
   // calm is high exactly after a full run of F5
   a_calm_after_run :
