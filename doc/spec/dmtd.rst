@@ -330,10 +330,10 @@ unusable and set the calm count to zero, also when a sample of the first
 kind arrives in the same cycle. A reset of the ref side also sets c to zero.
 
 The moved flag remembers a load beyond ``VP_STAMP_STEP`` between two
-records. It is set from the cycle after any cycle in which \|``loc_last_i`` - c\| exceeds
-``VP_STAMP_STEP`` and no record is taken, and it stays set until the next
-record is taken or the ref side is reset. A slip or a loss leaves it as it
-is.
+records. It is set from the cycle after any cycle in which
+\|``loc_last_i`` - c\| exceeds ``VP_STAMP_STEP`` and no record is taken, and
+it stays set until the next record is taken or the ref side is reset. A slip
+or a loss leaves it as it is.
 
 Let dev be ``rx_avg_o`` - 16 p taken modulo 16N as a two's complement value
 in [-8N, 8N). The stamp phase is known (``rx_stamp_fine_o`` high) in a cycle
@@ -346,8 +346,8 @@ F1     ``rx_avg_valid_o`` high                                 (link epoch curre
 F2     the newest record is usable and its age is at most 3N   3,072 / 49,152 ref cycles
        ref cycles
 F3     \|s\| <= ``S_MAX`` = N/256 tag steps per beat           4 / 64 (3.8 ppm / 0.24 ppm)
-F4     \|dev\| <= ``D_MAX`` = N/4 (0.25 ns)                     256 / 4,096 average units
-F5     the calm count is 2, the moved flag is clear, and      2,496 / 156 codes (default)
+F4     \|dev\| <= ``D_MAX`` = N/4 (0.25 ns)                    256 / 4,096 average units
+F5     the calm count is 2, the moved flag is clear, and       2,496 / 156 codes (default)
        \|``loc_last_i`` - c\| <= ``VP_STAMP_STEP``
 =====  ======================================================  ===========================
 
@@ -367,10 +367,10 @@ it, so it cannot show a change of the local frequency made after that beat.
 F5 covers the changes made by this node. A load of the local DAC that moves
 the code by more than ``VP_STAMP_STEP`` from the code of the newest record
 makes the stamp phase unknown at once, and the moved flag keeps it unknown
-when the code returns before the next sample. Such a load and return still
+when the code returns before the next record. Such a load and return still
 move the phase by the frequency change times the time in between (1.17 ns
-for 4,000 codes held for 12,000 cycles at N = 2^14), while the code, the
-slope and the phase of the newest record show nothing of it. The record that
+for 4,000 codes held for 12,000 cycles with the testbench's VCXO), while the
+code, the slope and the phase of the newest record show nothing of it. The record that
 follows the load sets the calm count to zero, so the stamp phase stays
 unknown until the second record after that one. The phase and the slope of
 the second record are measured at rx edges after the record that followed
@@ -398,10 +398,10 @@ the previous cycle, saturating at 6(N+1), and returns to zero in every cycle
 in which it did not. ``rx_stamp_calm_o`` is high while the counter is at
 6(N+1), and the slave sends a Delay_Req only while it is high (Protocol
 engine, Writers). A Delay_Req therefore leaves the slave at least six beats
-after its last large load, also when the code has since returned. By then the master's newest record was taken at
-least two beats after the load, even with one sample without an rx edge, so
-its slope is measured wholly after it, and the bound holds for the master's
-t4 as well.
+after its last large load, also when the code has since returned. By then
+the master's newest record was taken at least two beats after the load, even
+with one sample without an rx edge, so its slope is measured wholly after
+it, and the bound holds for the master's t4 as well.
 
 F3 and F4 together hold only after the frequency has been pulled in. After a
 step of the slope the average needs about 2^k beats to come within F4, so at
