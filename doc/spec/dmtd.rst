@@ -18,17 +18,17 @@ phase step.
 Parameters
 ~~~~~~~~~~
 
-================  =======  =========================================================
-Parameter         Default  Meaning
-================  =======  =========================================================
-``VP_EXTREF_EN``  1        0 removes the 10 MHz sampler and channel. The ext outputs
-                           are then tied to zero and ``smp_ext_10m_i`` is unused.
-``VP_DMTD_LOG2``  14       log2 of N, 10 to 14
-``VP_STAMP_STEP`` 156 x    largest change of the local DAC code over two per-beat
-                  2^(14 -  samples that leaves the stamp phase usable (rule F5),
-                  LOG2)    in codes. The default suits the reference VCXO of the
-                           testbench (about 1.5 ppb per code).
-================  =======  =========================================================
+=================  ==================  =========================================================
+Parameter          Default             Meaning
+=================  ==================  =========================================================
+``VP_EXTREF_EN``   1                   0 removes the 10 MHz sampler and channel. The ext outputs
+                                       are then tied to zero and ``smp_ext_10m_i`` is unused.
+``VP_DMTD_LOG2``   14                  log2 of N, 10 to 14
+``VP_STAMP_STEP``  156 x 2^(14-LOG2)   largest change of the local DAC code over two per-beat
+                                       samples that leaves the stamp phase usable (rule F5),
+                                       in codes. The default suits the reference VCXO of the
+                                       testbench (about 1.5 ppb per code).
+=================  ==================  =========================================================
 
 Ports
 ~~~~~

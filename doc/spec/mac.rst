@@ -151,15 +151,15 @@ capture that is sampled at least 3.3 ns away from the counter change (DDMTD
 phase detector, Stamp phase). Both are known only while
 ``dmtd_stamp_fine_i`` is high.
 
-===========  ==================  ==========================  =====  ========
-Capture      phi of the newest   Capture used                C      L - T(R)
+===========  ==================  ==========================  ======  ========
+Capture      phi of the newest   Capture used                C       L - T(R)
 choice       sample
-===========  ==================  ==========================  =====  ========
-00           0 to 4 ns           falling edge, R + 8 ns      96 ns  48 ns
-01, 10       4 to 12 ns          rising edge, R + 16 ns      96 ns  48 ns
-11           12 to 16 ns         falling edge, R + 24 ns     112 ns 64 ns
-coarse       unknown             rising edge                 96 ns  48 ns
-===========  ==================  ==========================  =====  ========
+===========  ==================  ==========================  ======  ========
+00           0 to 4 ns           falling edge, R + 8 ns      96 ns   48 ns
+01, 10       4 to 12 ns          rising edge, R + 16 ns      96 ns   48 ns
+11           12 to 16 ns         falling edge, R + 24 ns     112 ns  64 ns
+coarse       unknown             rising edge                 96 ns   48 ns
+===========  ==================  ==========================  ======  ========
 
 L is the time of day latched by the chosen capture, with L - T(R) as in the
 table when the time of day advances by exactly 16 ns per cycle. Because the
