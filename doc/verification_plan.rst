@@ -28,34 +28,34 @@ in ``build/ccache``, so a rebuild compiles only the files that changed.
 Benches
 -------
 
-==================================  =======================================================  ==================================
-Bench                               What it checks                                           Expected values from
-==================================  =======================================================  ==================================
-``dv/units/mac``                    framing, FCS, end status, FIFO limits, both-edge         zlib, the bench's timing model
-                                    timestamps across the phase, link, resets, a ref reset
-                                    while the rx clock is stopped
-``dv/units/ptp``,                   codec of every message, every drop reason, line rate,    C model codec and assembler,
-``dv/units/ptp_slave``              Delay_Resp queue, assembler rules, writers, timeouts     tshark on a pcap
-``dv/units/tod``                    trim, steps, set, PPS, external capture, 10 MHz window   bench model written from the spec
-``dv/units/cal``                    delay and offset arithmetic, median and outliers,        C model calibration
-                                    ratio divider, setpoint
-``dv/units/dmtd``,                  first target, slips, beat periods, ext channel, link     analytic truth of the bench clocks
-``dv/units/dmtd_meta``              and helper-unlock clearing, resets
-``dv/units/servo``                  every DAC code and step request, bit for bit             C model servo
-``dv/units/servo_smoke``            acquire, steps, holdover causes and exits, master paths  ideal plant in the bench
-``dv/units/osc``                    clamp (MIN above MAX too), slew against the last code,   C model clamp and slew, bench
-                                    SPI modes, holdover average, ref reset in mid-frame      model written from the spec
-``dv/units/csr``                    every register, strobes, counters, interrupts, snapshot  ``sw/vp_regs.h`` and a cycle model
-``dv/top/single_node``              robustness target, corner cases, registers and resets    C model codec and assembler
-                                    through the top level
+=================================  =======================================================  ==================================
+Bench                              What it checks                                           Expected values from
+=================================  =======================================================  ==================================
+``dv/units/mac``                   framing, FCS, end status, FIFO limits, both-edge         zlib, the bench's timing model
+                                   timestamps across the phase, link, resets, a ref reset
+                                   while the rx clock is stopped
+``dv/units/ptp``,                  codec of every message, every drop reason, line rate,    C model codec and assembler,
+``dv/units/ptp_slave``             Delay_Resp queue, assembler rules, writers, timeouts     tshark on a pcap
+``dv/units/tod``                   trim, steps, set, PPS, external capture, 10 MHz window   bench model written from the spec
+``dv/units/cal``                   delay and offset arithmetic, median and outliers,        C model calibration
+                                   ratio divider, setpoint
+``dv/units/dmtd``,                 first target, slips, beat periods, ext channel, link     analytic truth of the bench clocks
+``dv/units/dmtd_meta``             and helper-unlock clearing, resets
+``dv/units/servo``                 every DAC code and step request, bit for bit             C model servo
+``dv/units/servo_smoke``           acquire, steps, holdover causes and exits, master paths  ideal plant in the bench
+``dv/units/osc``                   clamp (MIN above MAX too), slew against the last code,   C model clamp and slew, bench
+                                   SPI modes, holdover average, ref reset in mid-frame      model written from the spec
+``dv/units/csr``                   every register, strobes, counters, interrupts, snapshot  ``sw/vp_regs.h`` and a cycle model
+``dv/top/single_node``             robustness target, corner cases, registers and resets    C model codec and assembler
+                                   through the top level
 ``dv/top/single_node_slave_only``  the same harness on the slave-only build                 C model codec and assembler
-``dv/top/stamp``,                   receive stamps of vp_mac and vp_dmtd against the rx      C model stamp rule, plant truth
-``dv/top/stamp_n14``                phase: ppm ramps through the wrap, local DAC loads,
-                                    ramps and loads that return, at 2^10 and 2^14
-``dv/top/two_node``                 end to end, closed-loop targets, design review cases     plant truth, zlib, tshark
+``dv/top/stamp``,                  receive stamps of vp_mac and vp_dmtd against the rx      C model stamp rule, plant truth
+``dv/top/stamp_n14``               phase: ppm ramps through the wrap, local DAC loads,
+                                   ramps and loads that return, at 2^10 and 2^14
+``dv/top/two_node``                end to end, closed-loop targets, design review cases     plant truth, zlib, tshark
 ``dv/top/two_node_slave_only``     end to end on the slave-only build                       plant truth
-``dv/top/two_node_n14``             cold start at 2^14 (``make test-long``)                  plant truth
-==================================  =======================================================  ==================================
+``dv/top/two_node_n14``            cold start at 2^14 (``make test-long``)                  plant truth
+=================================  =======================================================  ==================================
 
 Targets
 -------
