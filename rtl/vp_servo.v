@@ -95,6 +95,7 @@ module vp_servo #(
     input wire [93:0] ext_pps_ts_i,
     input wire [24:0] ext10_pattern_i,
     input wire        ext10_valid_i,
+    input wire        tod_stepped_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // step request to vp_tod
@@ -576,6 +577,7 @@ module vp_servo #(
           .tod_ns_i       (tod_ns_i),
           .ext10_pattern_i(ext10_pattern_i),
           .ext10_valid_i  (ext10_valid_i),
+          .tod_stepped_i  (tod_stepped_i),
           .smp_valid_i    (update_start),
           .sample_i       (ext_sample),
           .smp_ext_fine_i (cap_ext_phase_r),

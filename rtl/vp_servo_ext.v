@@ -11,6 +11,7 @@ module vp_servo_ext #(
     input wire [29:0] tod_ns_i,
     input wire [24:0] ext10_pattern_i,
     input wire        ext10_valid_i,
+    input wire        tod_stepped_i,
 
     // update control
     input wire                    smp_valid_i,
@@ -69,6 +70,7 @@ module vp_servo_ext #(
     end
   endfunction
 
+  reg                             stepped_prev_r;
   reg                             pps_seen_r;
   reg     [          VP_NS_W-1:0] pps_ns_r;
   reg     [        VP_FRAC_W-1:0] pps_frac_r;
@@ -102,12 +104,18 @@ module vp_servo_ext #(
   wire    [             LOG2-1:0] fine_now;
   wire    [             LOG2-1:0] sp_distance;
   wire    [VP_NS_W+VP_FRAC_W-1:0] x_sub;
+  wire                            stamp_valid;
 
   integer                         s;
+
+  // drop a stamp that pulses with tod_stepped or one cycle later, because it
+  // was taken before the new time showed
+  assign stamp_valid = ext_pps_valid_i && !tod_stepped_i && !stepped_prev_r;
 
   // capture: the pps timestamp, completed by the following pattern
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
+      stepped_prev_r   <= 1'b0;
       pps_seen_r       <= 1'b0;
       pps_ns_r         <= {VP_NS_W{1'b0}};
       pps_frac_r       <= {VP_FRAC_W{1'b0}};
@@ -117,7 +125,11 @@ module vp_servo_ext #(
       pend_frac_r      <= {VP_FRAC_W{1'b0}};
       pend_pattern_r   <= {SLOTS{1'b0}};
     end else begin
-      if (ext_pps_valid_i) begin
+      stepped_prev_r <= tod_stepped_i;
+
+      if (tod_stepped_i) begin
+        pps_seen_r <= 1'b0;
+      end else if (stamp_valid) begin
         pps_seen_r <= 1'b1;
         pps_ns_r   <= ext_pps_ns_i;
         pps_frac_r <= ext_pps_frac_i;
@@ -125,7 +137,9 @@ module vp_servo_ext #(
         pps_seen_r <= 1'b0;
       end
 
-      if (ext10_valid_i && pps_seen_r) begin
+      if (tod_stepped_i) begin
+        pend_r <= 1'b0;
+      end else if (ext10_valid_i && pps_seen_r) begin
         pend_r           <= 1'b1;
         pend_ns_r        <= pps_ns_r;
         pend_window_ns_r <= tod_ns_i;
@@ -191,7 +205,7 @@ module vp_servo_ext #(
     end else begin
       if (smp_valid_i) begin
         match_r <= match;
-        cur_r <= pend_r;
+        cur_r <= pend_r && !tod_stepped_i;
         dist_r <= window_gap[DIST_W-1:0];
         dist_ok_r <= window_gap <= {{(VP_NS_W - DIST_W) {1'b0}}, DIST_LIMIT};
         x_ns_r    <= (pend_ns_r < VP_NS_PER_SEC - PPS_CENTRE_NS) ? pend_ns_r + PPS_CENTRE_NS :

@@ -726,6 +726,7 @@ module vp_top #(
       .ext_pps_ts_i        (ext_pps_ts),
       .ext10_pattern_i     (ext10_pattern),
       .ext10_valid_i       (ext10_valid),
+      .tod_stepped_i       (tod_stepped),
       .step_req_o          (srv_step_req),
       .step_sec_o          (srv_step_sec),
       .step_sub_o          (srv_step_sub),

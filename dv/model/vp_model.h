@@ -617,6 +617,17 @@ typedef struct {
   uint16_t hold_avg;
 } vp_servo_lv_t;
 
+// external PPS inputs of one cycle, for the pairing of stamps and patterns
+typedef struct {
+  int stepped;
+  int stamp_valid;
+  vp_ts_t stamp;
+  int pattern_valid;
+  uint32_t pattern;
+  vp_ts_t tod;
+  int update_start;
+} vp_servo_ext_lv_t;
+
 // loc_req is the request of the update's last cycle, once_req the request of
 // an at-once holdover entry (in the cycle after the update, for an update)
 typedef struct {
@@ -683,6 +694,15 @@ typedef struct {
   uint32_t ext_sp;
   uint32_t ext_pos;
   int32_t phase_err;
+
+  // PPS stamp waiting for its pattern, capture waiting for an update
+  int stepped_prev;
+  int stamp_waiting;
+  vp_ts_t stamp;
+  int capture_waiting;
+  vp_ts_t capture_stamp;
+  uint32_t capture_pattern;
+  vp_ts_t capture_tod;
 } vp_servo_t;
 
 int64_t vp_servo_gain(int32_t error, uint32_t gain);
@@ -698,6 +718,7 @@ void vp_servo_cycle(vp_servo_t *srv, const vp_servo_cfg_t *cfg, const vp_servo_l
                     vp_servo_out_t *out);
 void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
                      const vp_servo_in_t *in, vp_servo_out_t *out);
+void vp_servo_pair(vp_servo_t *srv, const vp_servo_ext_lv_t *lv, vp_servo_in_t *in);
 
 // receive stamp phase of vp_dmtd and receive stamp of vp_mac
 

@@ -123,6 +123,30 @@ int vpm_servo_cycle(int id, int dmtd_up, int restart, int link_up, int link_epoc
   return (int)out.evt;
 }
 
+// the capture that an update starting in this cycle takes, if any
+int vpm_servo_pair(int id, int stepped, int stamp_valid, const svBitVecVal *stamp,
+                   int pattern_valid, int pattern, const svBitVecVal *tod, int update_start,
+                   svBitVecVal *capture_stamp, int *capture_pattern, svBitVecVal *capture_tod)
+{
+  vp_servo_ext_lv_t lv;
+  vp_servo_in_t in;
+
+  memset(&lv, 0, sizeof(lv));
+  memset(&in, 0, sizeof(in));
+  lv.stepped = stepped;
+  lv.stamp_valid = stamp_valid;
+  lv.stamp = ts_in(stamp);
+  lv.pattern_valid = pattern_valid;
+  lv.pattern = (uint32_t)pattern;
+  lv.tod = ts_in(tod);
+  lv.update_start = update_start;
+  vp_servo_pair(&instance(id)->servo, &lv, &in);
+  ts_out(in.pps_ts, capture_stamp);
+  *capture_pattern = (int)in.pps_pattern;
+  ts_out(in.pps_tod, capture_tod);
+  return in.pps_valid;
+}
+
 int vpm_servo_state(int id) { return instance(id)->servo.state; }
 
 int vpm_servo_hlp_state(int id) { return instance(id)->servo.hlp_state; }

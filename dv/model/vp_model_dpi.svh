@@ -59,6 +59,13 @@ import "DPI-C" function int vpm_servo_cycle(input int id, input int dmtd_up, inp
                                            input int master_valid, input int step_ack,
                                            input int hold_avg, output int once_req,
                                            output int once_code);
+import "DPI-C" function int vpm_servo_pair(input int id, input int stepped,
+                                          input int stamp_valid, input bit [93:0] stamp,
+                                          input int pattern_valid, input int pattern,
+                                          input bit [93:0] tod, input int update_start,
+                                          output bit [93:0] capture_stamp,
+                                          output int capture_pattern,
+                                          output bit [93:0] capture_tod);
 import "DPI-C" function int vpm_servo_state(input int id);
 import "DPI-C" function int vpm_servo_hlp_state(input int id);
 import "DPI-C" function int vpm_servo_flags(input int id);

@@ -737,3 +737,37 @@ void vp_servo_update(vp_servo_t *srv, const vp_servo_cfg_t *cfg,
 
   report(srv, evt, out);
 }
+
+// Stamps and patterns pair in the order they pulse. A step or set drops the
+// waiting stamp and the capture no update has taken, and a stamp that pulses
+// with tod_stepped or in the next cycle still carries the old time.
+void vp_servo_pair(vp_servo_t *srv, const vp_servo_ext_lv_t *lv, vp_servo_in_t *in)
+{
+  int stamp_valid = lv->stamp_valid && !lv->stepped && !srv->stepped_prev;
+
+  in->pps_valid = lv->update_start && srv->capture_waiting && !lv->stepped;
+  in->pps_ts = srv->capture_stamp;
+  in->pps_pattern = srv->capture_pattern;
+  in->pps_tod = srv->capture_tod;
+
+  if (lv->stepped) {
+    srv->capture_waiting = 0;
+  } else if (lv->pattern_valid && srv->stamp_waiting) {
+    srv->capture_waiting = 1;
+    srv->capture_stamp = srv->stamp;
+    srv->capture_pattern = lv->pattern & ((1u << VP_PATTERN_BITS) - 1);
+    srv->capture_tod = lv->tod;
+  } else if (lv->update_start) {
+    srv->capture_waiting = 0;
+  }
+
+  if (lv->stepped) {
+    srv->stamp_waiting = 0;
+  } else if (stamp_valid) {
+    srv->stamp_waiting = 1;
+    srv->stamp = lv->stamp;
+  } else if (lv->pattern_valid) {
+    srv->stamp_waiting = 0;
+  }
+  srv->stepped_prev = lv->stepped;
+}

@@ -94,6 +94,7 @@ module tb_servo_bench #(
   logic [24:0] ext10_pattern;
   logic        ext10_valid;
   logic        step_ack;
+  logic        tod_stepped;
 
   // oscillator feedback
   logic [15:0] loc_last;
@@ -184,6 +185,7 @@ module tb_servo_bench #(
       .ext_pps_ts_i        (ext_pps_ts),
       .ext10_pattern_i     (ext10_pattern),
       .ext10_valid_i       (ext10_valid),
+      .tod_stepped_i       (tod_stepped),
       .step_req_o          (step_req),
       .step_sec_o          (step_sec),
       .step_sub_o          (step_sub),
@@ -237,12 +239,11 @@ module tb_servo_bench #(
   int          pps_acc;
   int          tag_jump;
 
-  // external PPS: stamp and pattern pulses, paired into one capture for the
-  // next update
+  // external PPS: stamp and pattern pulses, paired by the model into one
+  // capture for the next update
   int          pps_every;
   int          pps_far;
-  int          pps_armed;
-  logic [93:0] pps_p_ts;
+  longint      pps_shift;
   int          cap_pending;
   logic [93:0] cap_ts;
   int          cap_pattern;
@@ -294,6 +295,22 @@ module tb_servo_bench #(
   int          ack_timer;
   longint      tod_sub;
   longint      tod_carry;
+  logic [93:0] tod_next;
+
+  // software steps and sets of the emulated vp_tod, with the sum of every
+  // step's shift of the time
+  int          tod_step_mode;
+  logic        sw_req;
+  logic        sw_req_set;
+  longint      sw_req_sub;
+  logic [93:0] sw_req_time;
+  int          sw_pending;
+  int          sw_set;
+  longint      sw_sub;
+  logic [93:0] sw_time;
+  int          sw_applied;
+  int          sw_in_capture;
+  longint      tod_shift;
 
   // mismatches are listed, and the run stops at the limit or at its end
   function automatic void fail(string msg);
@@ -451,11 +468,12 @@ module tb_servo_bench #(
       upd_pending = 0;
       cal_pending = 0;
       cap_pending = 0;
-      pps_armed = 0;
+      sw_pending = 0;
       forced_evt = 0;
       exp_both = 0;
       ack_timer = 0;
       step_ack <= 1'b0;
+      tod_stepped <= 1'b0;
       for (int bit_index = 0; bit_index < 6; bit_index++) begin
         evt_count_update[bit_index] = 0;
         evt_count_between[bit_index] = 0;
@@ -482,17 +500,11 @@ module tb_servo_bench #(
         cal_p_t2 = cal_t2;
       end
 
-      // a PPS stamp pairs with the next pattern pulse
-      if (ext_pps_valid) begin
-        pps_armed = 1;
-        pps_p_ts = ext_pps_ts;
-      end else if (ext10_valid && pps_armed != 0) begin
-        pps_armed = 0;
-        cap_pending = 1;
-        cap_ts = pps_p_ts;
-        cap_pattern = int'(ext10_pattern);
-        cap_tod = tod_now();
-      end
+      // PPS stamps and patterns pair in the model, which gives the capture
+      // of an update that starts in this cycle
+      cap_pending = vpm_servo_pair(0, int'(tod_stepped), int'(ext_pps_valid), ext_pps_ts,
+                                   int'(ext10_valid), int'(ext10_pattern), tod_now(),
+                                   int'(smp_valid), cap_ts, cap_pattern, cap_tod);
 
       // update window
       if (upd_pending && cycle == upd_cycle + CHECK_DELAY) begin
@@ -557,11 +569,23 @@ module tb_servo_bench #(
         steps_seen++;
       end
       // emulated vp_tod: 16 ns per cycle, the step shows with the acknowledge
+      // and with tod_stepped, a software step or set waits for a cycle
+      // without one
+      if (sw_req) begin
+        sw_pending = 1;
+        sw_set = int'(sw_req_set);
+        sw_sub = sw_req_sub;
+        sw_time = sw_req_time;
+      end
       tod_sub = (longint'(tod_ns) << 16) + longint'(tod_frac) + (longint'(16) << 16);
       tod_carry = 0;
+      tod_stepped <= 1'b0;
       if (ack_timer == 1) begin
         tod_sub += longint'($signed(step_sub));
         tod_carry = longint'($signed(step_sec));
+        tod_shift <= tod_shift + longint'($signed(step_sec)) * SUB_PER_SEC +
+            longint'($signed(step_sub));
+        tod_stepped <= 1'b1;
       end
       if (tod_sub >= SUB_PER_SEC) begin
         tod_sub -= SUB_PER_SEC;
@@ -573,6 +597,21 @@ module tb_servo_bench #(
       tod_sec  <= tod_sec + 48'(tod_carry);
       tod_ns   <= 30'(tod_sub >> 16);
       tod_frac <= 16'(tod_sub);
+      if (ack_timer != 1 && sw_pending != 0) begin
+        vpm_ts_add_step(tod_now(), 0, longint'(16) << 16, tod_next);
+        if (sw_set != 0) begin
+          {tod_sec, tod_ns, tod_frac} <= sw_time;
+          tod_shift <= tod_shift + vpm_ts_diff(sw_time, tod_next);
+        end else begin
+          vpm_ts_add_step(tod_next, 0, sw_sub, tod_next);
+          {tod_sec, tod_ns, tod_frac} <= tod_next;
+          tod_shift <= tod_shift + sw_sub;
+        end
+        tod_stepped <= 1'b1;
+        sw_pending = 0;
+        sw_applied++;
+        if (int'(srv_state) == 10 || int'(srv_state) == 11) sw_in_capture++;
+      end
 
       if (ack_timer > 0) begin
         ack_timer--;
@@ -686,6 +725,35 @@ module tb_servo_bench #(
     return pattern;
   endfunction
 
+  // software step or set, shown two cycles after the call
+  task automatic tod_step();
+    int kind = urand_range(0, 9);
+    sw_req <= 1'b1;
+    sw_req_set <= 1'b0;
+    sw_req_time <= '0;
+    if (kind < 6) begin
+      sw_req_sub <= (longint'(urand_range(-1500, 1500)) << 16) + longint'(urand_range(0, 65535));
+    end else if (kind < 8) begin
+      sw_req_sub <= longint'(urand_range(-500000000, 500000000)) << 16;
+    end else begin
+      sw_req_set <= 1'b1;
+      sw_req_time <= {tod_sec + 48'(urand_range(-2, 2)), 30'(urand_range(0, 999999999)), 16'd0};
+    end
+  endtask
+
+  // beat cycle of a software step around a PPS capture: near the stamp, on
+  // the way to the pattern, with the pattern, after it, or near the sample
+  function automatic int tod_step_cycle(input int gap, input int pps_at, input int pattern_at);
+    if (pps_at < 0 || ($urandom % 2) == 0) return -1;
+    case (urand_range(0, 4))
+      0: return pps_at + urand_range(-3, 1);
+      1: return urand_range(pps_at + 1, pattern_at - 1);
+      2: return pattern_at + urand_range(-2, 0);
+      3: return urand_range(pattern_at, gap - 3);
+      default: return gap + urand_range(-3, -1);
+    endcase
+  endfunction
+
   // one beat: a gap with an optional calibration result and external PPS
   // capture, then one sample
   task automatic beat(input int cal_every, input int rx_on, input int ext_on, input int slip);
@@ -700,6 +768,7 @@ module tb_servo_bench #(
     int stray_at = (pps_at > 0 && ($urandom % 2) == 0) ?
         (($urandom % 2) == 0 ? pps_at - 1 : pattern_at + 1 + int'($urandom % 8)) : -1;
     int edge_sub = int'((longint'(pps_acc & (N - 1)) << 20) >> LOG2);
+    int tod_step_at = (tod_step_mode != 0) ? tod_step_cycle(gap, pps_at, pattern_at) : -1;
     int f_hlp;
     int f_loc;
     int jitter;
@@ -715,16 +784,24 @@ module tb_servo_bench #(
         send_cal();
       end
 
+      sw_req <= 1'b0;
+      if (k == tod_step_at) tod_step();
+
       // the stamp is the ref edge before the PPS edge, 64 ns before the pulse
       if (k == pps_at) begin
         logic [93:0] stamp;
         vpm_ts_add_step(tod_now(), 0, -(longint'(64) << 16), stamp);
         ext_pps_valid <= 1'b1;
         ext_pps_ts <= stamp;
+        pps_shift = tod_shift;
       end
+
+      // a step since the stamp moves the edge in the time of the window
       if (k == pattern_at && pps_at >= 0) begin
+        logic [93:0] edge_ts;
+        vpm_ts_add_step(ext_pps_ts, 0, tod_shift - pps_shift, edge_ts);
         ext10_valid <= 1'b1;
-        ext10_pattern <= ext_pattern(ext_pps_ts, edge_sub);
+        ext10_pattern <= ext_pattern(edge_ts, edge_sub);
       end else if (k == stray_at) begin
         ext10_valid <= 1'b1;
         ext10_pattern <= 25'($urandom);
@@ -762,6 +839,7 @@ module tb_servo_bench #(
     next_gap_zero = 0;
     @(posedge clk);
     smp_valid <= 1'b0;
+    sw_req <= 1'b0;
   endtask
 
   // master beats with the external reference present most of the time
@@ -881,8 +959,17 @@ module tb_servo_bench #(
     tag_jump = 0;
     pps_every = 0;
     pps_far = 0;
-    pps_armed = 0;
+    pps_shift = 0;
     cap_pending = 0;
+    tod_step_mode = 0;
+    sw_req = 1'b0;
+    sw_req_set = 1'b0;
+    sw_req_sub = 0;
+    sw_req_time = '0;
+    sw_pending = 0;
+    sw_applied = 0;
+    sw_in_capture = 0;
+    tod_shift = 0;
     steps_seen = 0;
     offset_true = longint'(urand_range(-1000000, 1000000)) * 1000 + longint'(urand_range(0, 65535));
     cycle_true = urand_range(0, 20'hFFFFF);
@@ -923,6 +1010,7 @@ module tb_servo_bench #(
     ext10_pattern = '0;
     ext10_valid = 1'b0;
     step_ack = 1'b0;
+    tod_stepped = 1'b0;
     tod_sec = 48'd1000;
     tod_ns = 30'd0;
     tod_frac = 16'd0;
@@ -1106,6 +1194,23 @@ module tb_servo_bench #(
         require(int'(srv_state) == 5, "second alignment");
         ext_beats(30, 90);
         require(steps_seen > 0, "a step to the external PPS");
+      end
+      "master_tod_step": begin
+        // software steps and sets around PPS captures while the servo aligns
+        cfg_role_master = 1'b1;
+        cfg_extref = 1'b1;
+        pps_every = 1;
+        pps_far = 1;
+        tod_step_mode = 1;
+        for (int round = 0; round < 3; round++) begin
+          ext_beats_until(5, 900, 95);
+          ext_beats(10, 95);
+          restart_pulse();
+        end
+        require(state_visits[11] > 0 && state_visits[5] > 0, "alignment and track");
+        require(sw_in_capture > 20, "software steps while a capture is awaited");
+        $display("software steps and sets %0d, %0d of them in EXT_SETTLE or EXT_STEP",
+                 sw_applied, sw_in_capture);
       end
       "random": begin
         for (int i = 0; i < 700; i++) begin
