@@ -6,7 +6,9 @@ worked concrete cases through it (R1 to R10). A second review of the plan
 added S1 to S6, and model checking of the exchange protocol added M1 to M3.
 A review of the RTL found the stale stamp phase (R11). Its fix changed the
 architecture, so the new rule was reviewed in the same way before it was
-built, which added T1 to T5.
+built, which added T1 to T5. When the 10 MHz windows were made to resume
+shortly after a step, the pairing of PPS stamps and windows across a step
+(R12) was found by working through the new timing.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -144,4 +146,8 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - A coarse stamp was up to 16.02 ns off under rx jitter, beyond the stated 16 ns, because the stamp places the counter change at exactly E + 48 ns. The second borrow did not say floor division, and three figures of the DDMTD section (reset hysteresis, beat period offset, pull-in slope) were wrong.
      - Both bounds include the rx clock's deviation over three cycles, the borrow uses the floor quotient, and the figures are corrected.
      - ``stamp/ppm_p20``, ``stamp/f3_edge``
-
+   * - R12 PPS stamp across a time step
+     - medium
+     - A master in EXT_STEP takes a PPS stamp, and software steps the time by 300 ns before the next 10 MHz window. The window now resumes within about 800 ns, the servo pairs the stamp of the old time with the window of the new one, and the capture passes because the gap moved by whole 10 MHz periods. The step taken from it leaves the second 300 ns off the external PPS. A step that is not a whole number of periods can give a wrong 4 ns slot instead.
+     - A step or set drops the waiting stamp and any capture not yet taken by an update, and a stamp that pulses with ``tod_stepped`` or one cycle later is ignored. A capture already taken by an update is kept.
+     - ``servo/master_tod_step``, ``servo/master_tod_step_2``, ``servo/master_tod_step_n14``

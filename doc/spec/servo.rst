@@ -29,10 +29,11 @@ calibration result whose ``cal_valid`` pulse came before ``smp_valid`` and
 after the previous update started. Each calibration result is therefore used
 by exactly one update, and when two arrive between samples only the later one
 counts. The same holds for an external PPS capture, which is complete at its
-``ext10_valid`` pulse. The osc limit flags and last codes, the time of day and
-the status inputs (``link_up``, ``link_epoch``, ``master_valid``,
-``rx_avg_valid``) are read as they stand when the update starts. Both DAC
-requests of an update are issued in its last cycle, each as a one-cycle pulse.
+``ext10_valid`` pulse, unless a step of the time of day drops it. The osc
+limit flags and last codes, the time of day and the status inputs
+(``link_up``, ``link_epoch``, ``master_valid``, ``rx_avg_valid``) are read as
+they stand when the update starts. Both DAC requests of an update are issued
+in its last cycle, each as a one-cycle pulse.
 
 Each update runs the loops of the states in force when it starts and makes the
 transitions of those states in its last cycle, so a new state takes effect
@@ -302,6 +303,21 @@ External reference alignment
   100`` ns after P. A capture is usable when exactly one slot matches the
   pattern this way, ``g + 500`` lies in 0 to 1500 and ``o`` is at most 18.
   Its slot inside the ref cycle is ``q = ((o + 2) >> 2) mod 4``.
+
+  A capture must pair a stamp and a window of one time base. A step or set
+  of the time of day therefore drops, in the cycle of its ``tod_stepped``
+  pulse, a stamp still waiting for its pattern and a capture that no update
+  has taken yet. An update that starts in that cycle sees no capture, and a
+  pattern that pulses in that cycle completes none, because its window was
+  sampled in the old time while W is read in the new one. A stamp whose
+  ``ext_pps_valid`` pulses in the cycle of ``tod_stepped`` or in the cycle
+  after it is ignored, because vp_tod took it two cycles before its pulse,
+  still in the old time. The servo's own step to the PPS drops them in the
+  same way, which costs nothing because the machine is then in TRACK, where
+  no capture is used. A capture already taken by an update is kept, so a
+  software step that shows while an update in EXT_STEP runs, or while the
+  servo's step request waits for its acknowledge, still adds to the step
+  taken from that capture.
 
   ``ext_pos`` follows the PPS edge modulo 16 ns in DDMTD steps. Every ext
   sample in EXT_STEP and TRACK first adds ``wrap(smp_ext_phase - p, LOG2 -

@@ -183,6 +183,8 @@ module tb_servo_smoke;
       .ext_pps_ts_i        (ext_pps_ts),
       .ext10_pattern_i     (ext10_pattern),
       .ext10_valid_i       (ext10_valid),
+      // only the servo steps the emulated time of day
+      .tod_stepped_i       (step_ack),
       .step_req_o          (step_req),
       .step_sec_o          (step_sec),
       .step_sub_o          (step_sub),
@@ -369,6 +371,9 @@ module tb_servo_smoke;
   longint        pps_label_sub;
   real           pps_after_edge;
   int            win_pos;
+  bit            win_wait;
+  longint        win_resume_sec;
+  longint        win_resume_sub;
   logic   [24:0] win_bits;
   longint        cur_sec;
   longint        cur_sub;
@@ -617,14 +622,19 @@ module tb_servo_smoke;
     err_sub = time_error();
     drive_tod();
 
-    // 10 MHz level on the ref edge and the 400 ns windows
-    // after a step the windows go on from the next 400 ns boundary, where vp_tod waits for the
-    // next whole second, so a relock within a second of a step is covered here and not there
+    // 10 MHz level on the ref edge and the 400 ns windows, which after a step
+    // resume at the first boundary more than 400 ns after the new time
     if (windows_on) begin
       if (win_pos == 26) begin
         ext10_pattern <= win_bits;
         ext10_valid   <= 1'b1;
         win_pos = -1;
+      end else if (win_wait) begin
+        if (loc_sec > win_resume_sec || (loc_sec == win_resume_sec && loc_sub >= win_resume_sub))
+        begin
+          win_wait = 0;
+          win_pos  = 0;
+        end
       end else if (win_pos < 0 && (loc_sub % (SUB_PER_NS * 400)) < SUB_PER_CYCLE) begin
         win_pos = 0;
       end
@@ -845,6 +855,14 @@ module tb_servo_smoke;
           step_ack <= 1'b1;
           pred_asks = 0;
           win_pos   = -1;
+          win_wait  = 1;
+          if (loc_sub / SUB_PER_NS >= 64'd999999200) begin
+            win_resume_sec = loc_sec + 1;
+            win_resume_sub = 0;
+          end else begin
+            win_resume_sec = loc_sec;
+            win_resume_sub = (loc_sub / (SUB_PER_NS * 400) + 2) * SUB_PER_NS * 400;
+          end
         end
       end
     end
@@ -1052,6 +1070,7 @@ module tb_servo_smoke;
     cal_noise = 0;
     pps_due = 0;
     win_pos = -1;
+    win_wait = 0;
     windows_on = 0;
     ack_timer = 0;
     upd_open = 0;
