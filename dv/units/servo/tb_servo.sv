@@ -300,6 +300,8 @@ module tb_servo_bench #(
   // software steps and sets of the emulated vp_tod, with the sum of every
   // step's shift of the time
   int          tod_step_mode;
+  logic [93:0] tod_prev;
+  longint      tod_shift_prev;
   logic        sw_req;
   logic        sw_req_set;
   longint      sw_req_sub;
@@ -459,6 +461,10 @@ module tb_servo_bench #(
 
     cycle <= cycle + 1;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+
+    // the time and the step sum of the cycle before, for the PPS stamp
+    tod_prev <= tod_now();
+    tod_shift_prev <= tod_shift;
 
     if (!rst_n) begin
       exp_loc_q.delete();
@@ -742,14 +748,15 @@ module tb_servo_bench #(
   endtask
 
   // beat cycle of a software step around a PPS capture: near the stamp, on
-  // the way to the pattern, with the pattern, after it, or near the sample
+  // the way to the pattern, with the pattern, after it, or near the sample;
+  // the new time shows one cycle after the returned cycle
   function automatic int tod_step_cycle(input int gap, input int pps_at, input int pattern_at);
-    if (pps_at < 0 || ($urandom % 2) == 0) return -1;
-    case (urand_range(0, 4))
-      0: return pps_at + urand_range(-3, 1);
-      1: return urand_range(pps_at + 1, pattern_at - 1);
-      2: return pattern_at + urand_range(-2, 0);
-      3: return urand_range(pattern_at, gap - 3);
+    if (pps_at < 0) return -1;
+    case (urand_range(0, 7))
+      0, 1, 2: return pps_at + urand_range(-3, 1);
+      3: return urand_range(pps_at + 1, pattern_at - 1);
+      4: return pattern_at + urand_range(-2, 0);
+      5: return urand_range(pattern_at, gap - 3);
       default: return gap + urand_range(-3, -1);
     endcase
   endfunction
@@ -787,13 +794,14 @@ module tb_servo_bench #(
       sw_req <= 1'b0;
       if (k == tod_step_at) tod_step();
 
-      // the stamp is the ref edge before the PPS edge, 64 ns before the pulse
+      // the stamp is the ref edge before the PPS edge, 64 ns before the pulse,
+      // and like vp_tod's it is taken from the time two cycles before the pulse
       if (k == pps_at) begin
         logic [93:0] stamp;
-        vpm_ts_add_step(tod_now(), 0, -(longint'(64) << 16), stamp);
+        vpm_ts_add_step(tod_prev, 0, -(longint'(48) << 16), stamp);
         ext_pps_valid <= 1'b1;
         ext_pps_ts <= stamp;
-        pps_shift = tod_shift;
+        pps_shift = tod_shift_prev;
       end
 
       // a step since the stamp moves the edge in the time of the window
@@ -1202,13 +1210,13 @@ module tb_servo_bench #(
         pps_every = 1;
         pps_far = 1;
         tod_step_mode = 1;
-        for (int round = 0; round < 3; round++) begin
+        for (int round = 0; round < 10; round++) begin
           ext_beats_until(5, 900, 95);
           ext_beats(10, 95);
           restart_pulse();
         end
         require(state_visits[11] > 0 && state_visits[5] > 0, "alignment and track");
-        require(sw_in_capture > 20, "software steps while a capture is awaited");
+        require(sw_in_capture > 100, "software steps while a capture is awaited");
         $display("software steps and sets %0d, %0d of them in EXT_SETTLE or EXT_STEP",
                  sw_applied, sw_in_capture);
       end
