@@ -7,8 +7,10 @@ added S1 to S6, and model checking of the exchange protocol added M1 to M3.
 A review of the RTL found the stale stamp phase (R11). Its fix changed the
 architecture, so the new rule was reviewed in the same way before it was
 built, which added T1 to T5, and a later run of the stamp testbench found T6.
-Reasoning about the assembler with the Follow_Up timeout off found U1, and
-model checking of the receive FIFO with a stopped clock found C1.
+Reasoning about the assembler with the Follow_Up timeout off found U1, model
+checking of the receive FIFO with a stopped clock found C1, and working
+through the timing of the 10 MHz windows that resume shortly after a step
+found R12.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -161,3 +163,8 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - Found by model checking. The rx clock stops with both sides up, the ref side is reset and released during the stop, and the rx clock resumes with a word to write. The rx side still holds the old ready flag in its synchronizer and accepts the word. The ref side comes up on an echo of its reset and a zero write pointer that were both sampled before the rx side had seen the reset, reads that word, and then reads about 30 words that were never written, because the flushed write pointer is behind its own read pointer. A write session that the ref side never saw, followed by an rx reset while the ref clock is slow, leaves a stale write pointer in the ref side's synchronizer in the same way.
      - Each side toggles a beat flag while it is inactive, and a side leaving reset waits for three toggles of the other side's beat before it trusts the other side's pointer. By then the other side has taken the dropped ready flag and cleared its pointer (Resets of the Ethernet MAC).
      - ``afifo:clock_stop`` of ``make formal``, ``mac/ref_rx_stop``, ``mac/ref_reset``, ``mac/rx_reset``, ``mac/rx_reset_first``
+   * - R12 PPS stamp across a time step
+     - medium
+     - A master in EXT_STEP takes a PPS stamp, and software steps the time by 300 ns before the next 10 MHz window. The window now resumes within about 800 ns, the servo pairs the stamp of the old time with the window of the new one, and the capture passes because the gap moved by whole 10 MHz periods. The step taken from it leaves the second 300 ns off the external PPS. A step that is not a whole number of periods can give a wrong 4 ns slot instead.
+     - A step or set drops the waiting stamp and any capture not yet taken by an update, and a stamp that pulses with ``tod_stepped`` or one cycle later is ignored. A capture already taken by an update is kept.
+     - ``servo/master_tod_step``, ``servo/master_tod_step_2``, ``servo/master_tod_step_n14``
