@@ -436,9 +436,10 @@ power-up reset.
 ``afifo:clock_stop`` found the stale session of review case C1 (see the
 design review) and passes with the beat rule of the Resets section of the
 Ethernet MAC. It took 273 s of processor time (457 s on a loaded machine),
-which is why the default time limit of a task is 900 s.
+and ran out of 900 s once when the machine was shared with layout runs,
+which is why the default time limit of a task is 1800 s.
 
-Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (900 by default) in
+Each task runs within ``VP_FORMAL_TIMEOUT`` seconds (1800 by default) in
 ``build/formal/PROOF/TASK``, two at a time under ``make formal``
 (``VP_FORMAL_JOBS``) and one to a slot of the shared pool under ``make ci``. The target prints
 one line per task and fails when a task fails, is undecided, times out, ends

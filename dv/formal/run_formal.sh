@@ -20,7 +20,7 @@ case "${1:-}" in
 esac
 
 jobs=${VP_FORMAL_JOBS:-2}
-limit=${VP_FORMAL_TIMEOUT:-900}
+limit=${VP_FORMAL_TIMEOUT:-1800}
 known=dv/formal/known_failures
 out=build/formal
 mkdir -p "$out"

@@ -62,9 +62,9 @@ the design review table `doc/design_review.rst` and the verification plan
 ## Build and test
 
 The test command is `bash .ci/run`, which installs the Debian packages it
-needs (tshark, zlib1g-dev) and runs `make ci`. The machine image provides
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with its solvers,
-Icarus Verilog and the OpenROAD flow.
+needs (tshark, zlib1g-dev, ccache) and runs `make ci`. The machine image
+provides Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with its
+solvers, Icarus Verilog and the OpenROAD flow.
 
 | Target | What it runs |
 | --- | --- |
@@ -74,19 +74,20 @@ Icarus Verilog and the OpenROAD flow.
 | `make coverage` | merges the coverage data of `make test`, applies `dv/coverage/exclusions` and fails under 90% of lines or branches or on a cover point with no hit |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the planted faults of the units in `dv/mutants/ci_units` |
-| `make ci` | lint, elab, mutants, test, coverage and formal |
+| `make ci` | lint, elab and the model's self-test, then the benches of `make test`, the mutant rows and the formal tasks from one pool of cores, then coverage |
 | `make model` | the Murphi models of the exchange protocol (not in CI) |
-| `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2 and timing at both corners (not in CI) |
+| `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2, timing at both corners and the area per unit (not in CI) |
 | `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` (not in CI, hours; `UNITS="vp_osc vp_tod"` picks units) |
-| `make netlist` | the two-node gate-level test `dv/gate/tb_gate.sv` on the netlist of `make synth` in Icarus from an unknown state, and the same test on the RTL with the output traces compared (not in CI) |
+| `make netlist` | the two-node gate-level test `dv/gate/tb_gate.sv` on the netlist of `make synth` in Icarus from an unknown state, and the same test on the RTL with the output traces compared (not in CI; run `make synth` first) |
 | `make test-long` | the cold start at N = 2^14 (not in CI) |
 
 The closed-loop tests run at N = 2^10 with gains scaled for it (the values
 are in `doc/spec/servo.rst`), because one beat at 2^14 is 16,384 helper cycles
 and a lock would take too long to simulate in CI. The shipped build uses
-N = 2^14, and the accuracy target at 2^14 runs on vp_dmtd alone.
+N = 2^14. The accuracy target at 2^14 runs on vp_dmtd alone, and the cold
+start at 2^14 in `make test-long`.
 
-The full design is about 135,000 cells, over the 40,000 up to which a block
+The full design is about 137,000 cells, over the 40,000 up to which a block
 is laid out whole, so `make synth` synthesizes and times the whole design and
 `make pnr` lays out each of the eight units on its own from the one config
 and SDC, at 62.5 MHz on the ref and rx clocks and 62.5 x 16384/16385 MHz on
@@ -98,88 +99,139 @@ Timing constraints).
 
 ## Measured results
 
-The simulation figures below come from the last run of each named run on
-the design as it stood before the final merge of this change set: the stamp
-rule with rule F5 for the two-node targets, the first form of the stamp
-rule for the stamp and accuracy runs, and the RTL before the stamp rule for
-coverage. `make test` on the merged design did not finish in the session
-that merged it, so no figure here is from it. The layout figure is from
-`make pnr`'s sign-off table.
+The simulation, coverage, proof and mutant figures below come from one
+`make ci` run on a fresh clone of commit afb561d, which has the RTL of this
+release. The cold start at 2^14 comes from `make test-long` on commit
+33aff91, whose RTL differs from it only in vp_servo's handling of the
+external PPS, which that run does not use. Synthesis and the netlist check
+ran on commit 9e0750f, which has the same RTL as afb561d.
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
 | 16-sample averaged phase error at 2^14, 10 ps rms jitter, 16 points | within +/-4 ps | 1.14 ps worst | `make test` (`dmtd/acc`) |
-| raw sample error with a 20 ps metastability window | under 50 ps | 12.4 ps worst | `make test` (`dmtd_meta/acc_meta`) |
-| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | mean -2.6 ps, deviation 3.2 ps | `make test` (`two_node/target2`) |
+| raw sample error with a 20 ps metastability window | under 50 ps | 12.2 ps worst | `make test` (`dmtd_meta/acc_meta`) |
+| slave PPS offset at 2^10, 10 us fiber, +/-20 ppm, 1% corrupted frames, 200 updates | mean within +/-150 ps, deviation under 40 ps | mean -2.6 ps, deviation 3.2 ps over 205 pairs | `make test` (`two_node/target2`) |
 | lock from cold start | 2,000 samples | 475 samples | `make test` (`two_node/target3`) |
 | relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step | `make test` (`two_node/target3`) |
+| lock from cold start at 2^14 | 2,000 samples | 743 samples; time of day mean 0.1 ps, deviation 3.6 ps over 20 beats | `make test-long` (`two_node_n14/r7`) |
 | coarse alignment after the first step | within +/-16 ns | PPS within +/-4 ps after the first step | `make test` (`two_node/e2e`) |
-| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none (the run passes; every released record equals the model's) | `make test` (`single_node/robust`) |
-| fine receive stamp error, rx clock 0.2 ppm off with the phase at the wrap (2^10 and 2^14) | within 1 ns plus one average step | -0.098 ns worst at 2^10, -0.214 ns at 2^14 | `make test` (`stamp/wrap`, `stamp_n14/wrap`) |
+| bad records reaching the servo over 10,000 exchanges with 5% faults | none | none; all 8,847 released records equal the model's | `make test` (`single_node/robust`) |
+| fine receive stamp error, rx clock 0.2 ppm off with the phase at the wrap | within 1 ns plus one average step | -0.098 ns worst at 2^10, -0.214 ns at 2^14 | `make test` (`stamp/wrap`, `stamp_n14/wrap`) |
 | fine receive stamps with the rx clock +/-20 ppm off | none | none of 3,152 and 3,146 stamps | `make test` (`stamp/ppm_p20`, `stamp/ppm_m20`) |
-| slave PPS offset with a master trim of one unit | as the second target | mean 11.4 ps, deviation 3.4 ps | `make test` (`two_node/s3_trim`) |
-| line and branch coverage of rtl/ | 90% each | lines 99.2%, branches 97.3%, one exclusion | `make coverage` |
+| fine receive stamp error under local DAC loads, ramps and loads that return | within 1 ns plus one average step | 0.228 ns worst over seven runs | `make test` (`stamp/dac_load`, `cancel`, `ramp_4`, `ramp_short`, `stamp_n14/dac_load`, `cancel`, `ramp`) |
+| worst released t2 and t4 against the plant, every two-node run, before and after lock | 1.001 ns | t2 270 ps, t4 254 ps | `make test` (`two_node/*`) |
+| slave PPS offset with a master trim of one unit | as the second target | mean 2.5 ps, deviation 3.5 ps | `make test` (`two_node/s3_trim`) |
+| master relock to the external reference after a 1 ms outage, and after a servo restart with the reference moved | locked again | 14.4 ms and 18.3 ms after the event; PPS output 8.0 ns after the external PPS, the time of day within 0.2 ns of it | `make test` (`two_node/r8_ext`, `r8_restart`) |
+| line and branch coverage of rtl/ | 90% each | lines 99.3% (3,655 of 3,682), branches 98.2% (1,186 of 1,208), one exclusion | `make coverage` |
 | cover points of `doc/verification_plan.rst` hit | every point | 269 of 269 | `make coverage` |
-| formal proofs | every proof passes | 15 passed and `afifo:clock_stop` failed before the receive FIFO fix; after it every afifo and osc task passes, run alone, with `afifo:clock_stop` taking 273 s of processor time, above the default limit of 240 s; the other tasks were not rerun; depths in `doc/verification_plan.rst` | `make formal` |
-| planted faults killed or proved equivalent, units in `dv/mutants/ci_units` | every row, at most two waived | 34 rows; the 30 earlier rows gave 25 killed, 3 equivalent, 2 waived; the four vp_osc rows are killed; a full `make mutants` was not run on the merged design | `make mutants` |
-| cells, full default design | | 135,730 (before this change set) | `make synth` |
-| vp_osc layout | all nets routed, no DRC, no negative slack | 5,390 cells, 69,058 um^2, 36.3%, 0 DRC, 0 unrouted; ref setup 6.229 / 9.987 ns, hold 0.271 / 0.127 ns (slow / fast) | `make pnr UNITS=vp_osc` |
+| formal proofs | every proof passes | 15 of 16 passed in that run; `afifo:clock_stop` ran out of its 900 s while the machine was shared with layout runs, and passed alone in 304 s with the limit now 1800 s; depths in `doc/verification_plan.rst` | `make formal` |
+| planted faults, units in `dv/mutants/ci_units` | every row killed, proved equivalent or waived with its reason | 34 rows: 29 killed, 3 proved equivalent, 2 waived (M03, M04) | `make mutants` |
+| runs of `make test` | every run passes | 235 passed, 0 failed, none listed as a known failure | `make test` |
+| time of `make ci` | about 30 minutes on 8 cores | 2,178 s on 8 cores that were shared with layout runs for the whole run, at a fraction of the CPU for its first 11 minutes; estimated at about 23 minutes on 8 free cores from the CPU seconds of its builds, runs and proofs | `make ci` |
+| gate-level check of the whole design from an unknown state | exchange, registers and PPS pass; every control output known | passes in 1,131 cycles (87 s in Icarus); netlist and RTL outputs agree in all 1,120 traced cycles | `make netlist` |
+
+`make synth` on the whole default design gives 136,887 cells and
+2,159,799 um^2. Worst slack in ns, before clock-tree synthesis, where the
+crossings are the maximum and minimum delays of the per-crossing
+constraints:
+
+| Clock | Corner | Setup | Hold | Setup, crossings | Hold, crossings |
+| --- | --- | --- | --- | --- | --- |
+| clk_ref | slow | 7.381 | -0.074 | 1.507 | 0.301 |
+| clk_ref | fast | 7.824 | -0.203 | 1.799 | 0.128 |
+| clk_rx | slow | 11.013 | 0.288 | 7.459 | 0.319 |
+| clk_rx | fast | 11.127 | 0.123 | 7.779 | 0.135 |
+| clk_dmtd | slow | 10.363 | 0.288 | 15.362 | 0.317 |
+| clk_dmtd | fast | 13.649 | 0.123 | 15.741 | 0.135 |
+
+The negative hold is at output ports only (see Known issues). Area per unit
+from the same run, each unit with its submodules:
+
+| Unit | Cells | Area (um^2) | Share |
+| --- | --- | --- | --- |
+| vp_mac | 7,211 | 165,521 | 7.7% |
+| vp_ptp | 21,394 | 396,703 | 18.4% |
+| vp_tod | 9,943 | 133,959 | 6.2% |
+| vp_dmtd | 15,944 | 255,460 | 11.8% |
+| vp_cal | 38,411 | 524,216 | 24.3% |
+| vp_servo | 23,124 | 332,172 | 15.4% |
+| vp_osc | 5,538 | 70,975 | 3.3% |
+| vp_csr | 15,306 | 280,339 | 13.0% |
+| reset synchronizers and ties | 16 | 455 | 0.0% |
+| total | 136,887 | 2,159,799 | |
+
+Layout (`make pnr`, one unit at a time from `syn/config.mk` and
+`syn/constraint.sdc`). Figures are from `syn/pnr_report.sh`, slack in ns at
+the slow and fast corners:
+
+| Unit | Commit | Cells | Area (um^2) | Utilization | DRC | Unrouted | Setup, slow / fast | Hold, slow / fast | Run time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| vp_osc | c85c7b5 | 5,390 | 69,058 | 36.3% | 0 | 0 | ref 6.229 / 9.987 | ref 0.271 / 0.127 | 7,633 s |
+| vp_mac | 582d45d | 8,625 | 184,009 | 39.4% | 0 | 0 | ref 0.912 / 1.551, rx 6.842 / 7.520 | ref 0.334 / 0.123, rx 0.471 / 0.192 | 10,347 s |
+
+Both ran on one core of a shared machine, on RTL older than this release:
+vp_osc before the clamp change (one 16-bit compare) and vp_mac before the
+receive FIFO handshake and the stamp rule. The other units have no finished
+layout (see Known issues).
 
 ## Known issues
 
-No release is claimed: the master's relock to the external reference fails
-in the testbench, and the layout has not finished for seven of the eight
-units.
-
-- Failing runs, kept in the suite and listed in `dv/known_failures`
-  (reported as XFAIL):
-  - `two_node/r8_ext`, `r8_restart`: after a 1 ms outage of the external
-    reference, or a servo restart with the reference moved, the master stays
-    in EXT_SETTLE. The cause is in vp_tod: after a step the 10 MHz windows
-    resume only at the next whole second, and the testbench's reference PPS
-    repeats every 800 us, so no PPS capture follows the step. With a 1 Hz PPS
-    the relock waits for the next second. Resuming the windows 400 ns after a
-    step or set relocked both runs in a trial (14.4 ms and 18.3 ms), but it
-    is not in the RTL, the specification or the vp_tod bench yet.
-  - `single_node/rst_dmtd`: after the dmtd reset the run reports per-beat
-    samples while the dmtd domain was in reset (cause not found) and no
-    exchange discarded for a coarse stamp. The second follows from the
-    slave's Delay_Req hold of the stamp rule (rule F5 and the calm output),
-    which holds the Delay_Req while the DDMTD is down, so no exchange with a
-    coarse stamp is built. The run passed before the hold was added.
-- `two_node_n14/r7` (in `make test-long`, about 25 minutes) passed with the
-  first form of the stamp rule: lock after 743 beats, time of day mean
-  0.1 ps, deviation 3.6 ps. It has not been run with rule F5 and the record
-  check.
-- Layout: only vp_osc has finished (`make pnr UNITS=vp_osc`, 2.1 hours on one
-  shared core). Layouts of vp_cal, vp_servo and vp_ptp were stopped in
-  detailed routing after about three hours on a machine shared with the
-  simulations, and vp_csr, vp_tod, vp_mac and vp_dmtd were not started, so
-  the per-crossing constraints and the reset recovery and removal checks
-  have been read after routing on vp_osc only. The netlist check
-  (`make netlist`) has not been run on the merged design.
-- The time of `make ci` on the merged design has not been measured on a
-  quiet machine.
-- Weaknesses found by review and reasoning, with no failing run yet:
-  - Rule F5 and the calm output compare the local code only with the code of
-    the newest record, so a ramp just under `VP_STAMP_STEP` per beat, or two
-    loads that cancel within one beat, are not seen.
-  - With `cfg_fup_timeout` at 0, a slot that holds t4 but no t1 can stay
-    until its Sync sequenceId comes round, and a Follow_Up of the new Sync
-    could then complete it as a mixed record.
-  - `doc/spec/osc.rst` says the maximum wins when the clamp minimum exceeds
-    the maximum. The RTL gives the minimum for requests at or below the
-    maximum.
+- Layout: no unit has a finished layout of the RTL of this release, so
+  no release is claimed. The layouts of vp_cal, vp_servo and vp_csr were in
+  detailed routing when this was written, after 3.8, 2.9 and 2.2 hours on a
+  machine shared with the simulations. vp_ptp and vp_dmtd were stopped in
+  detailed routing after 70 minutes. Their worst setup slack after global
+  routing was 1.51 ns and 6.63 ns, with none negative. vp_tod, and vp_mac and
+  vp_osc on their current RTL, were not started. The per-crossing
+  constraints and the reset recovery and removal checks have therefore been
+  read after routing on vp_osc and vp_mac only.
+- Weaknesses found by review, probes and reasoning, with no failing run:
+  - Rule F5 and the calm output compare the local code with the code of the
+    newest record, and remember every code more than `VP_STAMP_STEP` away
+    until the next record. A ramp of just under `VP_STAMP_STEP` per beat is
+    therefore not seen by F5, and rules F3 and F4 alone bound its error: the
+    probe runs `stamp/ramp_4`, `stamp/ramp_short` and `stamp_n14/ramp`
+    stay within 0.155 ns of the truth against the 1 ns bound.
+  - After a load that moves the code by more than `VP_STAMP_STEP`, even one
+    that returns, the calm output waits for two records before its count of
+    6(N+1) cycles, so the slave's Delay_Req can wait up to about three beats
+    more.
+  - A capture of the external PPS that an update in EXT_STEP has already
+    taken is kept across a time step, so a software step while the master
+    aligns to the external PPS adds to the servo's step
+    (`doc/spec/servo.rst`).
   - The cycle-phase rule of vp_cal assumes that the Sync correctionField
     carries only t1's fraction, which holds on this point-to-point link but
     not through a transparent clock.
-  - The invariant checker's no-backward-time assertion fires on the legal
-    wrap of the seconds modulo 2^48.
+  - A ref reset while the rx clock is stopped lets the rx side of the
+    receive FIFO accept up to two words of the ended session. The ref side
+    flushes them and the frame is dropped (`doc/spec/mac.rst`, Resets). The
+    FIFO's beat handshake can miss a beat when one clock runs at about twice
+    the other's rate, outside the 62.5 MHz of the specification, which only
+    delays the handshake. The SFD count crossing (vp_gray_sync) has no
+    clock-stop proof.
+  - In `single_node/rst_dmtd`, the stamp block's `dmtd_up_i` input is not
+    exercised on its own: tying it high in a copy was not caught, because
+    the falling rx average also clears the calm count.
+  - The checker assertion `a_step_record_waits` uses `throughout` with
+    `[->2]`; a new assertion of the same form with `[->3]` fired two cycles
+    late under Verilator 5.052, so what Verilator checks for the older one
+    is uncertain. The new rule is checked by a counter-based assertion.
 - The exchange protocol was model-checked after the vp_ptp RTL was written,
   not before. The three rules the models forced (M1 to M3 in
   `doc/design_review.rst`) are in the RTL and have their own runs. The models
-  do not contain the later age timeout of a slot without a Delay_Req, nor
-  the Delay_Req hold of the stamp rule.
+  do not contain the later age timeout of a slot without a Delay_Req, the
+  Delay_Req hold of the stamp rule, or the discard of a slot whose Sync id is
+  not older than a new Sync's (U1).
+- `make netlist` forces the slave's calm flag high at release, because the
+  first Delay_Req would otherwise wait 6(N+1) = 98,310 ref cycles, about two
+  hours of gate-level simulation in Icarus. It runs with zero delays, so it
+  checks logic and reset, not timing.
+- `make synth` shows negative hold slack at the ref outputs of the whole
+  design (61 endpoints at the slow corner, 62 at the fast one) before
+  clock-tree synthesis, where a flop drives a port with a -0.3 ns minimum
+  output delay. Hold is repaired in the layout, where every finished unit
+  has positive hold at both corners.
 - The reset value of CTRL.PPS_PERIOD is 0 and has no parameter, so a PPS at
   a programmed period needs one register write. Locking needs none
   (`two_node/noapb`).
