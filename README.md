@@ -29,7 +29,9 @@ the design review table `doc/design_review.rst` and the verification plan
 
 - GMII-16 receive and transmit at two octets per cycle, SFD in either lane,
   16-bit parallel CRC-32, runt, giant, PHY error and overflow detection, a
-  16-word asynchronous receive FIFO, receive timestamps taken on both ref
+  16-word asynchronous receive FIFO that restarts after a reset of either
+  side only once both sides have flushed, even with the rx clock stopped,
+  receive timestamps taken on both ref
   edges, with the capture chosen from the newest DDMTD sample and refined by
   the averaged phase only while the phase at the stamp is known.
 - Master: two-step Sync and Follow_Up, Delay_Resp with a queue of two,
@@ -177,14 +179,15 @@ layout (see Known issues).
 ## Known issues
 
 - Layout: no unit has a finished layout of the RTL of this release, so
-  no release is claimed. The layouts of vp_cal, vp_servo and vp_csr were in
-  detailed routing when this was written, after 3.8, 2.9 and 2.2 hours on a
-  machine shared with the simulations. vp_ptp and vp_dmtd were stopped in
-  detailed routing after 70 minutes. Their worst setup slack after global
-  routing was 1.51 ns and 6.63 ns, with none negative. vp_tod, and vp_mac and
-  vp_osc on their current RTL, were not started. The per-crossing
-  constraints and the reset recovery and removal checks have therefore been
-  read after routing on vp_osc and vp_mac only.
+  no release is claimed. On a machine shared with the simulations, every
+  unit but vp_tod reached detailed routing, and none has negative setup
+  slack after global routing (worst, in ns): vp_cal 2.16, vp_servo 5.66,
+  vp_ptp 1.51, vp_csr 1.83, vp_dmtd 6.63, vp_mac 0.73, vp_osc 5.21. vp_cal,
+  vp_csr, vp_ptp and vp_dmtd were stopped in detailed routing, vp_servo,
+  vp_mac and vp_osc were still in it at the end of the session, and vp_tod
+  was not started. The layouts of vp_osc and vp_mac in the table above are
+  of older RTL. The per-crossing constraints and the reset recovery and
+  removal checks have therefore been read after routing on those two only.
 - Weaknesses found by review, probes and reasoning, with no failing run:
   - Rule F5 and the calm output compare the local code with the code of the
     newest record, and remember every code more than `VP_STAMP_STEP` away
