@@ -103,7 +103,7 @@ Timing constraints).
 
 The simulation, coverage, proof and mutant figures below come from one
 `make ci` run on a fresh clone of commit afb561d, which has the RTL of this
-release. The cold start at 2^14 comes from `make test-long` on commit
+version. The cold start at 2^14 comes from `make test-long` on commit
 33aff91, whose RTL differs from it only in vp_servo's handling of the
 external PPS, which that run does not use. Synthesis and the netlist check
 ran on commit 9e0750f, which has the same RTL as afb561d.
@@ -171,20 +171,20 @@ the slow and fast corners:
 | vp_osc | c85c7b5 | 5,390 | 69,058 | 36.3% | 0 | 0 | ref 6.229 / 9.987 | ref 0.271 / 0.127 | 7,633 s |
 | vp_mac | 582d45d | 8,625 | 184,009 | 39.4% | 0 | 0 | ref 0.912 / 1.551, rx 6.842 / 7.520 | ref 0.334 / 0.123, rx 0.471 / 0.192 | 10,347 s |
 
-Both ran on one core of a shared machine, on RTL older than this release:
+Both ran on one core of a shared machine, on RTL older than this version:
 vp_osc before the clamp change (one 16-bit compare) and vp_mac before the
 receive FIFO handshake and the stamp rule. The other units have no finished
 layout (see Known issues).
 
 ## Known issues
 
-- Layout: no unit has a finished layout of the RTL of this release, so
+- Layout: no unit has a finished layout of the RTL of this version, so
   no release is claimed. On a machine shared with the simulations, every
   unit but vp_tod reached detailed routing, and none has negative setup
   slack after global routing (worst, in ns): vp_cal 2.16, vp_servo 5.66,
   vp_ptp 1.51, vp_csr 1.83, vp_dmtd 6.63, vp_mac 0.73, vp_osc 5.21. vp_cal,
   vp_csr, vp_ptp and vp_dmtd were stopped in detailed routing, vp_servo,
-  vp_mac and vp_osc were still in it at the end of the session, and vp_tod
+  vp_mac and vp_osc were still in it when this was written, and vp_tod
   was not started. The layouts of vp_osc and vp_mac in the table above are
   of older RTL. The per-crossing constraints and the reset recovery and
   removal checks have therefore been read after routing on those two only.
@@ -226,7 +226,7 @@ layout (see Known issues).
   do not contain the later age timeout of a slot without a Delay_Req, the
   Delay_Req hold of the stamp rule, or the discard of a slot whose Sync id is
   not older than a new Sync's (U1).
-- `make netlist` forces the slave's calm flag high at release, because the
+- `make netlist` forces the slave's calm flag high when reset is released, because the
   first Delay_Req would otherwise wait 6(N+1) = 98,310 ref cycles, about two
   hours of gate-level simulation in Icarus. It runs with zero delays, so it
   checks logic and reset, not timing.
