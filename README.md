@@ -226,10 +226,10 @@ layout (see Known issues).
   do not contain the later age timeout of a slot without a Delay_Req, the
   Delay_Req hold of the stamp rule, or the discard of a slot whose Sync id is
   not older than a new Sync's (U1).
-- `make netlist` forces the slave's calm flag high when reset is released, because the
-  first Delay_Req would otherwise wait 6(N+1) = 98,310 ref cycles, about two
-  hours of gate-level simulation in Icarus. It runs with zero delays, so it
-  checks logic and reset, not timing.
+- `make netlist` forces the slave's calm flag high when reset is released,
+  because the first Delay_Req would otherwise wait 6(N+1) = 98,310 ref
+  cycles, about two hours of gate-level simulation in Icarus. It runs with
+  zero delays, so it checks logic and reset, not timing.
 - `make synth` shows negative hold slack at the ref outputs of the whole
   design (61 endpoints at the slow corner, 62 at the fast one) before
   clock-tree synthesis, where a flop drives a port with a -0.3 ns minimum
