@@ -91,7 +91,7 @@ accesses, in bound checkers that only observe. Each unit has its own file
 resets at the top level. The ``bench.f`` of every bench lists the cover files
 of the units it builds. ``make coverage`` sums the hits of each point over
 every run and every instance, and fails when a point has none. The counts
-below are from that sum over the runs of ``make test``.
+below are from that sum over the runs of one ``make ci`` (commit afb561d).
 
 A domain reset counts as alone when the other reset inputs stay high while it
 is asserted. Its traffic is a frame on either line or a DAC frame for the ref
@@ -104,36 +104,36 @@ an APB transfer in the first ref cycle after the reset input rises.
 ========  ===============================  =======================================================================  ======
 Unit      Cover point                      Event                                                                      Hits
 ========  ===============================  =======================================================================  ======
-vp_mac    ``c_sfd_lane0``                  SFD found in lane 0                                                       21775
-vp_mac    ``c_sfd_lane1``                  SFD found in lane 1                                                       32007
-vp_mac    ``c_end_good``                   end word with status good                                                 52337
+vp_mac    ``c_sfd_lane0``                  SFD found in lane 0                                                       22025
+vp_mac    ``c_sfd_lane1``                  SFD found in lane 1                                                       35374
+vp_mac    ``c_end_good``                   end word with status good                                                 55950
 vp_mac    ``c_end_fcs``                    end word with status FCS                                                    515
 vp_mac    ``c_end_phy``                    end word with status PHY                                                     63
 vp_mac    ``c_end_runt``                   end word with status runt                                                   779
 vp_mac    ``c_end_giant``                  end word with status giant                                                   33
 vp_mac    ``c_end_overflow``               end word with status overflow                                                50
-vp_mac    ``c_fifo_full``                  receive FIFO full                                                          1251
-vp_mac    ``c_rx_minimum_gap``             SFD within eleven rx cycles of the previous frame's end                   43342
-vp_mac    ``c_rx_reset_in_frame``          rx reset while a frame is received                                           74
-vp_mac    ``c_tx_minimum_gap``             transmit frame started in the first cycle its gap allows                   3343
+vp_mac    ``c_fifo_full``                  receive FIFO full                                                          1453
+vp_mac    ``c_rx_minimum_gap``             SFD within eleven rx cycles of the previous frame's end                   44664
+vp_mac    ``c_rx_reset_in_frame``          rx reset while a frame is received                                           94
+vp_mac    ``c_tx_minimum_gap``             transmit frame started in the first cycle its gap allows                   5176
 vp_mac    ``c_tx_stamp_next_second``       transmit stamp carried into the next second                                   8
-vp_mac    ``c_capture_rise``               fine stamp from the rising-edge capture                                   40514
-vp_mac    ``c_capture_fall``               stamp from the falling-edge capture                                       11103
-vp_mac    ``c_stamp_fine``                 fine receive stamp                                                        51617
-vp_mac    ``c_stamp_coarse``               coarse receive stamp                                                       2164
+vp_mac    ``c_capture_rise``               fine stamp from the rising-edge capture                                   42245
+vp_mac    ``c_capture_fall``               stamp from the falling-edge capture                                       12233
+vp_mac    ``c_stamp_fine``                 fine receive stamp                                                        54478
+vp_mac    ``c_stamp_coarse``               coarse receive stamp                                                       2920
 vp_mac    ``c_rx_stamp_previous_second``   receive stamp borrowed into the previous second                               9
-vp_ptp    ``c_sent_announce``              message sent, announce                                                      264
-vp_ptp    ``c_sent_delay_req``             message sent, delay req                                                   15137
-vp_ptp    ``c_sent_delay_resp``            message sent, delay resp                                                   2383
-vp_ptp    ``c_sent_follow_up``             message sent, follow up                                                    2636
-vp_ptp    ``c_sent_signaling``             message sent, signaling                                                     299
-vp_ptp    ``c_sent_sync``                  message sent, sync                                                         2636
-vp_ptp    ``c_received_announce``          message accepted by the parser, announce                                   1197
-vp_ptp    ``c_received_delay_req``         message accepted by the parser, delay req                                  2386
-vp_ptp    ``c_received_delay_resp``        message accepted by the parser, delay resp                                15031
-vp_ptp    ``c_received_follow_up``         message accepted by the parser, follow up                                 15844
-vp_ptp    ``c_received_signaling``         message accepted by the parser, signaling                                  3346
-vp_ptp    ``c_received_sync``              message accepted by the parser, sync                                      16085
+vp_ptp    ``c_sent_announce``              message sent, announce                                                      426
+vp_ptp    ``c_sent_delay_req``             message sent, delay req                                                   15917
+vp_ptp    ``c_sent_delay_resp``            message sent, delay resp                                                   3069
+vp_ptp    ``c_sent_follow_up``             message sent, follow up                                                    4307
+vp_ptp    ``c_sent_signaling``             message sent, signaling                                                     474
+vp_ptp    ``c_sent_sync``                  message sent, sync                                                         4307
+vp_ptp    ``c_received_announce``          message accepted by the parser, announce                                   1278
+vp_ptp    ``c_received_delay_req``         message accepted by the parser, delay req                                  3072
+vp_ptp    ``c_received_delay_resp``        message accepted by the parser, delay resp                                15808
+vp_ptp    ``c_received_follow_up``         message accepted by the parser, follow up                                 16743
+vp_ptp    ``c_received_signaling``         message accepted by the parser, signaling                                  3463
+vp_ptp    ``c_received_sync``              message accepted by the parser, sync                                      16988
 vp_ptp    ``c_drop_duplicate``             frame dropped, reason duplicate                                             330
 vp_ptp    ``c_drop_epoch``                 frame dropped, reason epoch                                                   2
 vp_ptp    ``c_drop_fcs``                   frame dropped, reason fcs                                                   419
@@ -144,98 +144,98 @@ vp_ptp    ``c_drop_overflow``              frame dropped, reason overflow       
 vp_ptp    ``c_drop_phy``                   frame dropped, reason phy                                                     7
 vp_ptp    ``c_drop_queue_full``            frame dropped, reason queue full                                              2
 vp_ptp    ``c_drop_runt``                  frame dropped, reason runt                                                  529
-vp_ptp    ``c_drop_sequence``              frame dropped, reason sequence                                              938
-vp_ptp    ``c_drop_source``                frame dropped, reason source                                                366
+vp_ptp    ``c_drop_sequence``              frame dropped, reason sequence                                              939
+vp_ptp    ``c_drop_source``                frame dropped, reason source                                                476
 vp_ptp    ``c_drop_ts_mismatch``           frame dropped, reason ts mismatch                                             2
 vp_ptp    ``c_drop_type``                  frame dropped, reason type                                                    2
 vp_ptp    ``c_drop_version``               frame dropped, reason version                                                 2
-vp_ptp    ``c_release``                    exchange released                                                         13750
-vp_ptp    ``c_discard``                    exchange slot discarded                                                    1813
+vp_ptp    ``c_release``                    exchange released                                                         14394
+vp_ptp    ``c_discard``                    exchange slot discarded                                                    2017
 vp_ptp    ``c_fup_timeout``                Follow_Up timeout                                                             5
-vp_ptp    ``c_dresp_timeout``              Delay_Resp timeout                                                            5
+vp_ptp    ``c_dresp_timeout``              Delay_Resp timeout                                                            4
 vp_ptp    ``c_announce_timeout``           Announce timeout                                                              4
 vp_ptp    ``c_master_restart``             master restart detected                                                       4
-vp_ptp    ``c_coarse_reject``              exchange discarded for a coarse stamp                                       591
-vp_ptp    ``c_master_found``               master found                                                                 85
+vp_ptp    ``c_coarse_reject``              exchange discarded for a coarse stamp                                       720
+vp_ptp    ``c_master_found``               master found                                                                 96
 vp_ptp    ``c_follow_up_after_next_sync``  Follow_Up for the older slot after the next Sync                             28
 vp_ptp    ``c_sequence_wrap``              Sync 0 accepted after Sync 65535                                              8
 vp_ptp    ``c_three_writers``              receive commit, held stamp and a due timeout or release in one cycle          2
 vp_ptp    ``c_dresp_queue_full``           both Delay_Resp places taken                                                245
-vp_tod    ``c_trim_positive``              positive trim                                                            139116
-vp_tod    ``c_trim_negative``              negative trim                                                            108292
+vp_tod    ``c_trim_positive``              positive trim                                                            692646
+vp_tod    ``c_trim_negative``              negative trim                                                            121614
 vp_tod    ``c_trim_clamp_high``            trim sum clamped at the top                                                  40
 vp_tod    ``c_trim_clamp_low``             trim sum clamped at the bottom                                               20
-vp_tod    ``c_step_forward_second``        step forward across a second                                                610
-vp_tod    ``c_step_back_second``           step back across a second                                                   536
-vp_tod    ``c_set_with_sw_step``           set and software step requested in one cycle                                  2
-vp_tod    ``c_set_with_servo_step``        set and servo step requested in one cycle                                   288
-vp_tod    ``c_pps_second``                 PPS at a whole second                                                       384
-vp_tod    ``c_pps_period``                 PPS at a programmed period                                                 6024
-vp_dmtd   ``c_phase_wrap_up``              averaging block starting in the last quarter with a sample in the first      79
-vp_dmtd   ``c_phase_wrap_down``            averaging block starting in the first quarter with a sample in the last     103
-vp_dmtd   ``c_slip_missing_edge``          slip for a missing edge                                                   33714
-vp_dmtd   ``c_slip_doubled_edge``          slip for a doubled edge (period too short)                                   85
-vp_dmtd   ``c_slip_long_period``           slip for a period too long                                                   24
-vp_dmtd   ``c_link_down_clear``            valid receive average cleared by link down                                   40
-vp_dmtd   ``c_helper_unlock_clear``        valid receive average cleared by helper unlock                               21
-vp_cal    ``c_median_1``                   record taken at median size 1                                               468
+vp_tod    ``c_step_forward_second``        step forward across a second                                                627
+vp_tod    ``c_step_back_second``           step back across a second                                                   548
+vp_tod    ``c_set_with_sw_step``           set and software step requested in one cycle                                  8
+vp_tod    ``c_set_with_servo_step``        set and servo step requested in one cycle                                   294
+vp_tod    ``c_pps_second``                 PPS at a whole second                                                       466
+vp_tod    ``c_pps_period``                 PPS at a programmed period                                                 6692
+vp_dmtd   ``c_phase_wrap_up``              averaging block starting in the last quarter with a sample in the first     465
+vp_dmtd   ``c_phase_wrap_down``            averaging block starting in the first quarter with a sample in the last     713
+vp_dmtd   ``c_slip_missing_edge``          slip for a missing edge                                                   43483
+vp_dmtd   ``c_slip_doubled_edge``          slip for a doubled edge (period too short)                                  125
+vp_dmtd   ``c_slip_long_period``           slip for a period too long                                                   37
+vp_dmtd   ``c_link_down_clear``            valid receive average cleared by link down                                   48
+vp_dmtd   ``c_helper_unlock_clear``        valid receive average cleared by helper unlock                               30
+vp_cal    ``c_median_1``                   record taken at median size 1                                               692
 vp_cal    ``c_median_11``                  record taken at median size 11                                              180
 vp_cal    ``c_median_13``                  record taken at median size 13                                              200
 vp_cal    ``c_median_15``                  record taken at median size 15                                              480
 vp_cal    ``c_median_3``                   record taken at median size 3                                               219
 vp_cal    ``c_median_5``                   record taken at median size 5                                               108
-vp_cal    ``c_median_7``                   record taken at median size 7                                             13171
+vp_cal    ``c_median_7``                   record taken at median size 7                                             13811
 vp_cal    ``c_median_9``                   record taken at median size 9                                               160
-vp_cal    ``c_outlier``                    record rejected as an outlier                                               237
+vp_cal    ``c_outlier``                    record rejected as an outlier                                               247
 vp_cal    ``c_alpha_write_in_record``      alpha written while a record is taken or in progress                          4
 vp_cal    ``c_own_slide_recompute``        own bit slide differs from the setpoint's, as after a relock                 95
 vp_cal    ``c_peer_slide_change``          master's bit slide changed between two records                               10
-vp_cal    ``c_large_offset``               result with the large offset flag                                         11340
-vp_cal    ``c_setpoint_below_wrap``        setpoint loaded in the last quarter of the cycle                            687
-vp_cal    ``c_setpoint_above_wrap``        setpoint loaded in the first quarter of the cycle                           849
-vp_servo  ``c_enter_ext_freq``             main state entered, ext freq                                                 39
-vp_servo  ``c_enter_ext_settle``           main state entered, ext settle                                               28
-vp_servo  ``c_enter_ext_step``             main state entered, ext step                                                 24
-vp_servo  ``c_enter_free``                 main state entered, free                                                     18
-vp_servo  ``c_enter_freq``                 main state entered, freq                                                     99
-vp_servo  ``c_enter_holdover``             main state entered, holdover                                                 65
-vp_servo  ``c_enter_idle``                 main state entered, idle                                                      5
+vp_cal    ``c_large_offset``               result with the large offset flag                                         11454
+vp_cal    ``c_setpoint_below_wrap``        setpoint loaded in the last quarter of the cycle                            901
+vp_cal    ``c_setpoint_above_wrap``        setpoint loaded in the first quarter of the cycle                           899
+vp_servo  ``c_enter_ext_freq``             main state entered, ext freq                                                 72
+vp_servo  ``c_enter_ext_settle``           main state entered, ext settle                                               52
+vp_servo  ``c_enter_ext_step``             main state entered, ext step                                                 47
+vp_servo  ``c_enter_free``                 main state entered, free                                                     23
+vp_servo  ``c_enter_freq``                 main state entered, freq                                                    107
+vp_servo  ``c_enter_holdover``             main state entered, holdover                                                 67
+vp_servo  ``c_enter_idle``                 main state entered, idle                                                     37
 vp_servo  ``c_enter_relock``               main state entered, relock                                                   49
-vp_servo  ``c_enter_settle``               main state entered, settle                                                   63
-vp_servo  ``c_enter_step``                 main state entered, step                                                     47
-vp_servo  ``c_enter_track``                main state entered, track                                                   102
-vp_servo  ``c_enter_wait_helper``          main state entered, wait helper                                             147
-vp_servo  ``c_helper_freq``                helper state entered, freq                                                  135
-vp_servo  ``c_helper_locked``              helper state entered, locked                                                154
-vp_servo  ``c_helper_off``                 helper state entered, off                                                    25
-vp_servo  ``c_helper_phase``               helper state entered, phase                                                 155
+vp_servo  ``c_enter_settle``               main state entered, settle                                                   68
+vp_servo  ``c_enter_step``                 main state entered, step                                                     52
+vp_servo  ``c_enter_track``                main state entered, track                                                   130
+vp_servo  ``c_enter_wait_helper``          main state entered, wait helper                                             208
+vp_servo  ``c_helper_freq``                helper state entered, freq                                                  183
+vp_servo  ``c_helper_locked``              helper state entered, locked                                                198
+vp_servo  ``c_helper_off``                 helper state entered, off                                                    57
+vp_servo  ``c_helper_phase``               helper state entered, phase                                                 214
 vp_servo  ``c_hold_link``                  holdover entered for link down                                               21
 vp_servo  ``c_hold_master``                holdover entered for master lost                                              4
 vp_servo  ``c_hold_helper``                holdover entered for helper unlock                                           15
 vp_servo  ``c_hold_slip``                  holdover entered for a slip burst                                            14
-vp_servo  ``c_hold_ext``                   holdover entered for the external reference lost                             11
+vp_servo  ``c_hold_ext``                   holdover entered for the external reference lost                             13
 vp_servo  ``c_exit_link``                  relock from a holdover entered for link down                                 21
 vp_servo  ``c_exit_master``                relock from a holdover entered for master lost                                4
 vp_servo  ``c_exit_helper_slave``          relock from a helper holdover (slave)                                        10
 vp_servo  ``c_exit_helper_master``         external acquire from a helper holdover (master)                              5
 vp_servo  ``c_exit_slip``                  relock from a slip holdover                                                  14
-vp_servo  ``c_exit_ext``                   external acquire from an external-reference holdover                         11
-vp_servo  ``c_step_acquire``               step requested in acquire                                                    46
-vp_servo  ``c_step_ext_acquire``           step requested in external acquire                                           18
-vp_servo  ``c_step_track``                 step requested in track or relock                                           294
-vp_servo  ``c_windup_high``                integrator held at the upper DAC limit                                      242
-vp_servo  ``c_windup_low``                 integrator held at the lower DAC limit                                      280
-vp_osc    ``c_loc_clamp_high``             local code clamped at the maximum                                            62
-vp_osc    ``c_loc_clamp_low``              local code clamped at the minimum                                            36
-vp_osc    ``c_loc_slew_up``                local code slew-limited upward                                              279
-vp_osc    ``c_loc_slew_down``              local code slew-limited downward                                            220
-vp_osc    ``c_hlp_clamp_high``             helper code clamped at the maximum                                           60
-vp_osc    ``c_hlp_clamp_low``              helper code clamped at the minimum                                           30
-vp_osc    ``c_hlp_slew_up``                helper code slew-limited upward                                             354
-vp_osc    ``c_hlp_slew_down``              helper code slew-limited downward                                           230
-vp_osc    ``c_loc_replaced``               newer local request replacing a waiting one                                 244
-vp_osc    ``c_hlp_replaced``               newer helper request replacing a waiting one                                144
-vp_osc    ``c_spi_mode_0``                 DAC frame in SPI mode mode 0                                              24206
+vp_servo  ``c_exit_ext``                   external acquire from an external-reference holdover                         13
+vp_servo  ``c_step_acquire``               step requested in acquire                                                    51
+vp_servo  ``c_step_ext_acquire``           step requested in external acquire                                           41
+vp_servo  ``c_step_track``                 step requested in track or relock                                           300
+vp_servo  ``c_windup_high``                integrator held at the upper DAC limit                                      314
+vp_servo  ``c_windup_low``                 integrator held at the lower DAC limit                                      334
+vp_osc    ``c_loc_clamp_high``             local code clamped at the maximum                                           105
+vp_osc    ``c_loc_clamp_low``              local code clamped at the minimum                                           111
+vp_osc    ``c_loc_slew_up``                local code slew-limited upward                                              349
+vp_osc    ``c_loc_slew_down``              local code slew-limited downward                                            265
+vp_osc    ``c_hlp_clamp_high``             helper code clamped at the maximum                                          119
+vp_osc    ``c_hlp_clamp_low``              helper code clamped at the minimum                                          105
+vp_osc    ``c_hlp_slew_up``                helper code slew-limited upward                                             436
+vp_osc    ``c_hlp_slew_down``              helper code slew-limited downward                                           290
+vp_osc    ``c_loc_replaced``               newer local request replacing a waiting one                                 246
+vp_osc    ``c_hlp_replaced``               newer helper request replacing a waiting one                                145
+vp_osc    ``c_spi_mode_0``                 DAC frame in SPI mode mode 0                                              30741
 vp_osc    ``c_spi_mode_1``                 DAC frame in SPI mode mode 1                                                 40
 vp_osc    ``c_spi_mode_2``                 DAC frame in SPI mode mode 2                                                 27
 vp_osc    ``c_spi_mode_3``                 DAC frame in SPI mode mode 3                                                 52
