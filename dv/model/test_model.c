@@ -1630,7 +1630,16 @@ static vp_stamp_out_t stamp_fresh(uint32_t p, int32_t slope, uint32_t avg)
 }
 
 // a sample with the given local code in its cycle and the one after
-static vp_stamp_out_t stamp_coded(vp_stamp_t *st, uint32_t code)
+static vp_stamp_out_t stamp_hold(vp_stamp_t *st, uint32_t code)
+{
+  vp_stamp_in_t in = stamp_quiet(8192);
+
+  in.loc_last = code;
+  return stamp_step(st, &in);
+}
+
+// the cycle of a steady sample at 512 with the local code given
+static vp_stamp_out_t stamp_record(vp_stamp_t *st, uint32_t code)
 {
   vp_stamp_in_t in = stamp_quiet(8192);
 
@@ -1639,18 +1648,13 @@ static vp_stamp_out_t stamp_coded(vp_stamp_t *st, uint32_t code)
   in.rx_phase = 512;
   in.rx_period = STAMP_REF_PERIOD;
   in.loc_last = code;
-  stamp_step(st, &in);
-  in = stamp_quiet(8192);
-  in.loc_last = code;
   return stamp_step(st, &in);
 }
 
-static vp_stamp_out_t stamp_hold(vp_stamp_t *st, uint32_t code)
+static vp_stamp_out_t stamp_coded(vp_stamp_t *st, uint32_t code)
 {
-  vp_stamp_in_t in = stamp_quiet(8192);
-
-  in.loc_last = code;
-  return stamp_step(st, &in);
+  stamp_record(st, code);
+  return stamp_hold(st, code);
 }
 
 static int stamp_is(vp_stamp_out_t out, int fine, uint32_t sel, int32_t phase, uint32_t epoch)
@@ -1710,12 +1714,7 @@ static void test_stamp(void)
   // follows one cycle later while the age is at most 3N
   vp_stamp_init(&st, STAMP_LOG2);
   stamp_sample(&st, 512, 0, 8192, 0, 0);
-  in = stamp_quiet(8192);
-  in.smp_valid = 1;
-  in.rx_ok = 1;
-  in.rx_phase = 512;
-  in.rx_period = STAMP_REF_PERIOD;
-  out = stamp_step(&st, &in);
+  out = stamp_record(&st, 0);
   check(!out.fine, "no fine output in the cycle after the sample", NULL);
   in = stamp_quiet(8192);
   fine_cycles = 0;
@@ -1800,12 +1799,7 @@ static void test_stamp(void)
   check_i64("dmtd seen down zeroes the calm count", st.calm_count, 0);
   vp_stamp_init(&st, STAMP_LOG2);
   stamp_sample(&st, 512, 0, 8192, 0, 0);
-  in = stamp_quiet(8192);
-  in.smp_valid = 1;
-  in.rx_ok = 1;
-  in.rx_phase = 512;
-  in.rx_period = STAMP_REF_PERIOD;
-  stamp_step(&st, &in);
+  stamp_record(&st, 0);
   in = stamp_quiet(8192);
   in.rx_avg_epoch = 9;
   out = stamp_step(&st, &in);
@@ -1873,13 +1867,7 @@ static void test_stamp(void)
   vp_stamp_init(&st, STAMP_LOG2);
   stamp_coded(&st, 30000);
   stamp_coded(&st, 30000);
-  in = stamp_quiet(8192);
-  in.smp_valid = 1;
-  in.rx_ok = 1;
-  in.rx_phase = 512;
-  in.rx_period = STAMP_REF_PERIOD;
-  in.loc_last = 30000;
-  out = stamp_step(&st, &in);
+  out = stamp_record(&st, 30000);
   check(!out.calm && st.calm_run == 0, "no calm output before the calm count is 2", NULL);
   fine_cycles = 0;
   while (!(out = stamp_hold(&st, 30000)).calm && fine_cycles < 7 * (STAMP_N + 1)) {
@@ -1907,13 +1895,7 @@ static void test_stamp(void)
   check(st.calm_count == 0 && !st.moved, "the record after the load and its return: calm count 0",
         NULL);
   stamp_coded(&st, 30000);
-  in = stamp_quiet(8192);
-  in.smp_valid = 1;
-  in.rx_ok = 1;
-  in.rx_phase = 512;
-  in.rx_period = STAMP_REF_PERIOD;
-  in.loc_last = 30000;
-  out = stamp_step(&st, &in);
+  out = stamp_record(&st, 30000);
   check(!out.calm && st.calm_count == 2, "the third record brings the calm count to 2", NULL);
   fine_cycles = 0;
   while (!(out = stamp_hold(&st, 30000)).calm && fine_cycles < 7 * (STAMP_N + 1)) {
