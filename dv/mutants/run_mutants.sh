@@ -90,6 +90,11 @@ rows() {
   done
 }
 
+# ids of the selected rows
+row_ids() {
+  rows "$@" | xargs -r -0 -n 7 sh -c 'echo "$1"' _
+}
+
 case $step in
   list)
     rows "$@" 2>/dev/null | xargs -r -0 -n 7 sh -c 'echo "$1 $6"' _
@@ -100,14 +105,14 @@ case $step in
     exit 0
     ;;
   all)
-    for id in $(rows "$@" 2>/dev/null | xargs -r -0 -n 7 sh -c 'echo "$1"' _); do
+    for id in $(row_ids "$@" 2>/dev/null); do
       rm -f "build/mutants/$id.result"
     done
     rows "$@" 2>/dev/null | xargs -r -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >/dev/null
     ;;
 esac
 
-selected=$(for id in $(rows "$@" | xargs -r -0 -n 7 sh -c 'echo "$1"' _); do
+selected=$(for id in $(row_ids "$@"); do
   if [ -s "build/mutants/$id.result" ]; then
     cat "build/mutants/$id.result"
   else
