@@ -14,14 +14,14 @@ Block diagram
 
 ::
 
-                 +------------------------------ vp_top ------------------------------+
-   GMII-16 rx -->| vp_mac rx --[async fifo]--> vp_mac ref --> vp_ptp --> vp_cal --> vp_servo --> vp_osc |--> SPI DACs
-   GMII-16 tx <--| vp_mac tx <------------------------------- vp_ptp      ^            |   |           |
-                 |     ^ tod, phase                                        |            |   v           |
-                 |   vp_tod <------------------------ step ----------------+------------+ vp_tod -> pps_o|
-   clk_rx, clk_ref -> vp_dmtd (helper domain) --> samples ----------------> vp_servo                    |
-   APB4 -------->| vp_csr: registers, counters, interrupts (all units)                                 |--> irq_o
-                 +-------------------------------------------------------------------------------------+
+                    +---------------------------------- vp_top -----------------------------------+
+     GMII-16 rx --->| vp_mac rx -[async fifo]-> vp_mac -> vp_ptp -> vp_cal -> vp_servo -> vp_osc  |---> SPI DACs
+     GMII-16 tx <---| vp_mac tx <------------------------ vp_ptp                |                 |
+                    |    ^ time of day, stamp phase                             | step            |
+    ext 10M, PPS -->| vp_tod <--------------------------------------------------+                 |---> pps_o
+  clk_rx, clk_ref ->| vp_dmtd (helper domain) ------------ per-beat samples --> vp_servo          |
+    APB4 ---------->| vp_csr: registers, counters, interrupts (all units)                         |---> irq_o
+                    +-----------------------------------------------------------------------------+
 
 Clock domains
 -------------
@@ -173,11 +173,14 @@ Calibration result (vp_cal to vp_servo)
   ``cal_offset_sub`` is the whole offset (local minus master time) as a
   signed 64-bit count and ``cal_offset_sec`` is zero. With it high, the offset
   is ``cal_offset_sec`` seconds plus ``cal_offset_sub``.
-  ``cal_cycle_phase`` is ``{t3.ns[3:0], t3.frac} - {t1.ns[3:0], t1.frac}``
-  modulo 2^20, the difference of the two time scales inside one ref cycle.
+  ``cal_cycle_phase`` is the difference of the two time scales inside one
+  ref cycle, taken from the low 20 bits of t3 and t1 and corrected for the
+  fraction of t1 carried in ``cf_ms`` and for the frequency trim between the
+  two stamps (Calibration, Cycle phase).
   ``cal_setpoint`` is ``delay_ms`` modulo 16 ns in DDMTD steps, the rx phase
   at which local and master ref edges coincide. ``cal_setpoint_upd`` pulses
-  whenever it changes, also when the own bit slide changes.
+  whenever it is loaded, with every result and after a change of the own bit
+  slide.
 
 DAC requests (vp_servo to vp_osc)
   A ``loc_req`` or ``hlp_req`` pulse with its code. A higher code raises the

@@ -78,7 +78,8 @@ The cold start at N = 2^14 (design review R7) runs in ``make test-long``
 (``two_node_n14/r7``) because it simulates 200 ms, about 1,700 CPU
 seconds.
 
-An update is one servo update, started by one DDMTD sample (doc/spec/servo.rst).
+An update is one servo update, started by one DDMTD sample (Servo, Updates,
+in the interface specification).
 The closed-loop runs use N = 2^10 with gains scaled for it. The shipped build
 uses N = 2^14.
 

@@ -174,6 +174,67 @@ zero-extended, except for the captured words described below. A gain, LOCK,
 SLIP, a clamp and SLEW follow the layouts above, and the external PPS stamp
 fraction is not reported.
 
+Reset parameters
+~~~~~~~~~~~~~~~~
+
+Each ``VP_RST_`` parameter of ``vp_top`` sets the reset value of the register
+or field below. Only the bits that the register map gives for a register are
+used, and the other bits of the parameter are ignored (bits 15:8 of
+``VP_RST_SLIP``, for example).
+
+========================  =====  ======================  =========================
+Parameter                 Width  Default                 Register or field
+========================  =====  ======================  =========================
+VP_RST_ENABLE             1      1                       CTRL.ENABLE
+VP_RST_ROLE_MASTER        1      0                       CTRL.ROLE_MASTER
+VP_RST_EXTREF             1      0                       CTRL.EXTREF
+VP_RST_MAC_ADDR           48     0x0256_5000_0001        MAC_LO, MAC_HI
+VP_RST_CLOCK_ID           64     0x0256_50FF_FE00_0001   CLOCK_ID_LO, CLOCK_ID_HI
+VP_RST_PORT_NUM           16     1                       PORT bits 15:0
+VP_RST_DOMAIN             8      0                       PORT bits 23:16
+VP_RST_SYNC_INTERVAL      32     7,812,500               SYNC_INTERVAL
+VP_RST_ANNOUNCE_INTERVAL  32     62,500,000              ANNOUNCE_INTERVAL
+VP_RST_SIGNAL_INTERVAL    32     62,500,000              SIGNAL_INTERVAL
+VP_RST_LOG_INTERVALS      32     0x00FD_00FD             LOG_INTERVALS
+VP_RST_FUP_TIMEOUT        32     7,812,500               FUP_TIMEOUT
+VP_RST_DRESP_TIMEOUT      32     7,812,500               DRESP_TIMEOUT
+VP_RST_ANNOUNCE_TIMEOUT   32     187,500,000             ANNOUNCE_TIMEOUT
+VP_RST_QUALITY            32     0x8080_FEF8             QUALITY
+VP_RST_QUALITY2           32     0x25A0_FFFF             QUALITY2
+VP_RST_TLV_ORG            32     0x0056_5054             TLV_ORG
+VP_RST_TLV_SUBTYPE        32     0x0000_0001             TLV_SUBTYPE
+VP_RST_DTX                32     0                       DTX
+VP_RST_DRX                32     0                       DRX
+VP_RST_ALPHA              32     0                       ALPHA
+VP_RST_MEDIAN             32     7                       MEDIAN
+VP_RST_OUTLIER_BOUND      32     655,360                 OUTLIER_BOUND
+VP_RST_STEP_THRESHOLD     32     786,432                 STEP_THRESHOLD
+VP_RST_HLP_KP             32     0x0011_9C40             HLP_KP
+VP_RST_HLP_KI             32     0x0016_9C40             HLP_KI
+VP_RST_FREQ_KP            32     0x0000_0000             FREQ_KP
+VP_RST_FREQ_KI            32     0x000F_9C40             FREQ_KI
+VP_RST_PHASE_KP           32     0x0011_9C40             PHASE_KP
+VP_RST_PHASE_KI           32     0x0016_9C40             PHASE_KI
+VP_RST_LOCK               32     0x0040_0100             LOCK
+VP_RST_SETTLE             32     64                      SETTLE
+VP_RST_STEP_COUNT         32     3                       STEP_COUNT
+VP_RST_FREQ_TOL           32     2                       FREQ_TOL
+VP_RST_HLP_SETPOINT       32     0                       HLP_SETPOINT
+VP_RST_SLIP               32     0x0040_0004             SLIP
+VP_RST_LOC_NOMINAL        16     0x8000                  LOC_NOMINAL, MAN_LOC
+VP_RST_LOC_CLAMP          32     0xFFFF_0000             LOC_CLAMP
+VP_RST_HLP_NOMINAL        16     0x8000                  HLP_NOMINAL, MAN_HLP
+VP_RST_HLP_CLAMP          32     0xFFFF_0000             HLP_CLAMP
+VP_RST_SLEW               32     0x1000_1000             SLEW
+VP_RST_SPI                32     0x0000_0002             SPI
+VP_RST_HOLD_TAU           32     8                       HOLD_TAU
+VP_RST_TRIM               32     0                       TRIM
+VP_RST_PPS_PERIOD         32     0                       PPS_PERIOD
+VP_RST_PPS_WIDTH          32     6,250,000               PPS_WIDTH
+VP_RST_DMTD_CFG           32     0x0000_0420             DMTD_CFG
+VP_RST_IRQ_ENABLE         32     0                       IRQ_ENABLE
+========================  =====  ======================  =========================
+
 Control and build
 ~~~~~~~~~~~~~~~~~
 
@@ -216,17 +277,19 @@ Bit    STATUS field      Source
 6      HOLDOVER          servo in holdover
 7      TLV_VALID         a calibration TLV of the current master epoch is held
 8      DMTD_UP           DDMTD detector delivering samples
-9      SPI_BUSY          a DAC frame is waiting or in flight
+9      SPI_BUSY          a DAC frame of either DAC is starting or in flight
 10     RATIO_BUSY        the asymmetry ratio is being computed
-19:16  STATE             servo main state
+19:16  STATE             servo main state (Servo, State encoding)
 =====  ================  ===================================================
 
 Commands
 ~~~~~~~~
 
-A CMD write pulses the command of each bit written 1 with PSTRB[0] set, all in
-the cycle after the access cycle. The pulses of one write come in the same
-cycle, and vp_tod orders a set and a step as given in its section.
+A CMD write acts on each bit written 1 with PSTRB[0] set. TOD_SET, TOD_STEP
+and SERVO_RESTART pulse ``sw_set_req``, ``sw_step_req`` and ``cfg_restart`` in
+the cycle after the access cycle, all in the same cycle, and vp_tod orders a
+set and a step as given in its section. CNT_CLEAR clears the counters at the
+end of the access cycle, like a write to a counter (see Counters).
 
 ===  ==============  ====================================================
 Bit  CMD field       Action
@@ -274,7 +337,8 @@ cycle and saturates at 0xFFFF_FFFF. A write to its address clears it, and
 CMD.CNT_CLEAR clears all of them. An event in the cycle in which a clear takes
 effect (the access cycle of the write) is counted after the clear, so the
 counter reads 1 and no event is lost. The event that takes a counter to
-0xFFFF_FFFF sets IRQ_STATUS.COUNTER_SAT one cycle later. Events at saturation
+0xFFFF_FFFF pulses the COUNTER_SAT source in the next cycle, so the bit reads
+set two cycles after the event. Events at saturation
 are not counted and raise nothing.
 
 =====  ================  ======================================================
@@ -285,15 +349,17 @@ Index  Counter           Event
 2      RUNT              frame dropped as a runt
 3      GIANT             frame dropped as a giant
 4      OVERFLOW          frame dropped for a receive FIFO overflow
-5      NOT_PTP           frame not addressed to PTP
+5      NOT_PTP           frame too short for a header, not addressed to this
+                         node or not of the PTP Ethertype
 6      VERSION           wrong PTP version or domain
 7      MALFORMED         malformed or truncated message
-8      TYPE              message type not expected in the role
+8      TYPE              message type not expected in the role, or engine
+                         disabled
 9      SOURCE            wrong source port identity
 10     DUPLICATE         duplicate message
 11     SEQUENCE          message out of sequence
 12     EPOCH             stale epoch
-13     TS_MISMATCH       receive timestamp of another frame
+13     TS_MISMATCH       frame without a receive timestamp of its own
 14     QUEUE_FULL        Delay_Req dropped with both Delay_Resp places taken
 15     RX_PTP            PTP message accepted
 16     TX_FRAME          frame sent
@@ -334,7 +400,7 @@ Bit  Interrupt       Source
 4    HOLDOVER        holdover entered
 5    STEP            time of day stepped or set
 6    MASTER_LOST     Announce timeout
-7    MASTER_FOUND    first master heard
+7    MASTER_FOUND    master found while none was tracked
 8    PPS             PPS due instant
 9    EXT_PPS         external PPS captured
 10   OUTLIER         record rejected as an outlier

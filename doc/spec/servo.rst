@@ -338,8 +338,25 @@ Events
 ``srv_evt_o`` bits: 0 a slip flag seen in TRACK or RELOCK, 1 holdover
 entered, 2 lock, 3 unlock, 4 helper unlock, 5 ext lost. ``srv_phase_err``
 is the main (or ext) phase error of the last update that ran a phase loop,
-sign-extended. ``srv_state`` is the main state in the encoding of
-``vp_servo_defs.vh``, and ``srv_holdover`` is high in HOLDOVER.
+sign-extended. ``srv_state`` is the main state in the encoding below, and
+``srv_holdover`` is high in HOLDOVER.
+
+State encoding
+~~~~~~~~~~~~~~
+
+STATUS.STATE and SERVO_STATUS bits 3:0 show ``srv_state``. Codes 12 to 15 are
+not used.
+
+====  ===========  ====  ===========
+Code  Main state   Code  Main state
+====  ===========  ====  ===========
+0     IDLE         6     HOLDOVER
+1     WAIT_HELPER  7     RELOCK
+2     FREQ         8     FREE
+3     SETTLE       9     EXT_FREQ
+4     STEP         10    EXT_SETTLE
+5     TRACK        11    EXT_STEP
+====  ===========  ====  ===========
 
 Registers
 ~~~~~~~~~
