@@ -97,7 +97,9 @@ Clocks
 The three clocks are asynchronous to each other. The ref clock also clocks the
 APB port, and the register port is in the ref domain. The rx clock and the ref
 clock are sampled as data by the DDMTD detector in the dmtd domain, and the
-external 10 MHz is sampled there too.
+external 10 MHz is sampled there too. vp_tod samples the external 10 MHz and
+PPS inputs again in the ref domain, each through its own two-flop
+synchronizer.
 
 Resets
 ------

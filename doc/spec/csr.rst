@@ -169,10 +169,10 @@ Address  Name                 Access  Reset               Content
 =======  ===================  ======  ==================  ===============================
 
 Each field drives the unit input named in that unit's section. The RO
-registers show the unit outputs of the same name in the cycle of the read,
-zero-extended, except for the captured words described below. A gain, LOCK,
-SLIP, a clamp and SLEW follow the layouts above, and the external PPS stamp
-fraction is not reported.
+registers show the unit outputs of the same name in the setup cycle of the
+read, zero-extended, except for the captured words described below. A gain,
+LOCK, SLIP, a clamp and SLEW follow the layouts above, and the external PPS
+stamp fraction is not reported.
 
 Reset parameters
 ~~~~~~~~~~~~~~~~
