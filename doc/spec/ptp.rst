@@ -20,8 +20,9 @@ Every frame goes to the PTP primary multicast address 01-1B-19-00-00-00 from
 the station address ``cfg_mac_addr_i``, with Ethertype 0x88F7 and no VLAN tag.
 The frame on ``tx_data_o`` runs from the destination address to the last
 octet of the message. Every message has an even length, so ``tx_last_one_o``
-is always low. ``tx_tag_o`` carries the message's transmit tag from
-``vp_defs.vh``. Multi-octet fields are sent most significant octet first.
+is always low. ``tx_tag_o`` carries the transmit tag of the message (Sync 0,
+Delay_Req 1, Follow_Up 2, Delay_Resp 3, Announce 4, Signaling 5).
+Multi-octet fields are sent most significant octet first.
 
 The header is common to all messages.
 
@@ -465,7 +466,9 @@ Events
 ~~~~~~
 
 Every bit of ``ptp_drop_o`` and ``ptp_evt_o`` is a one-cycle pulse in the
-cycle after the event that causes it.
+cycle after the event that causes it. Bit i of ``ptp_drop_o`` is the drop
+reason of event counter i (Registers, Counters), from FCS in bit 0 to
+QUEUE_FULL in bit 14.
 
 ===  ====================================================================
 Bit  ``ptp_evt_o``
