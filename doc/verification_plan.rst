@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The design is verified in simulation under Verilator with assertions on,
+The design is tested in simulation under Verilator with assertions on,
 from random initial state (``+verilator+rand+reset+2``), with fixed seeds and
 a cycle watchdog in every run. Expected values come from the C reference model
 in ``dv/model`` (written from the specification), from zlib's crc32, or from
