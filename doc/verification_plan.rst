@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The design is verified in simulation under Verilator with assertions on,
+The design is tested in simulation under Verilator with assertions on,
 from random initial state (``+verilator+rand+reset+2``), with fixed seeds and
 a cycle watchdog in every run. Expected values come from the C reference model
 in ``dv/model`` (written from the specification), from zlib's crc32, or from
@@ -78,7 +78,8 @@ The cold start at N = 2^14 (design review R7) runs in ``make test-long``
 (``two_node_n14/r7``) because it simulates 200 ms, about 1,700 CPU
 seconds.
 
-An update is one servo update, started by one DDMTD sample (doc/spec/servo.rst).
+An update is one servo update, started by one DDMTD sample (Servo, Updates,
+in the interface specification).
 The closed-loop runs use N = 2^10 with gains scaled for it. The shipped build
 uses N = 2^14.
 
