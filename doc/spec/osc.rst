@@ -45,7 +45,7 @@ mode and divider are taken when the code is limited and held to the end of
 the frame. With the reset divider of 2 chip select is low for 66 ref cycles,
 and a new frame can start two cycles after it rises.
 
-``spi_busy`` is high from the cycle in which a code is taken until chip select
+``spi_busy`` is high from the cycle after a code is taken until chip select
 rises, for either DAC. ``osc_evt_spi`` pulses once for every frame that ends.
 When both DACs end a frame in the same cycle, the second pulse follows in the
 next cycle.
