@@ -23,7 +23,9 @@ type
     dseq: dseq_t;
     t3: boolean;
     t4: boolean;
-    fup_expired: boolean;
+    aged: boolean;
+    -- ghost: accepted before the last release
+    stale: boolean;
   end;
 
   -- ghost owner of a Delay_Req stamp: the slot that sent it, stale once that
@@ -42,6 +44,7 @@ var
   last_rel: seq_t;
   tlv: boolean;
   rec_valid: boolean;
+  newest: slot_t;
 
   -- transmit stamp holding register
   hold: owner_t;
@@ -86,6 +89,16 @@ begin
   return true;
 end;
 
+function age_out(k: slot_t): boolean;
+begin
+  return busy(k) & slot[k].aged & (!slot[k].t1 | slot[k].dreq = DR_NONE);
+end;
+
+function any_wanted(): boolean;
+begin
+  return exists k: slot_t do busy(k) & slot[k].dreq = DR_WANTED end;
+end;
+
 function complete(k: slot_t): boolean;
 begin
   return busy(k) & slot[k].t1 & slot[k].t3 & slot[k].t4;
@@ -122,11 +135,26 @@ begin
     k := 0;
   end;
   free_slot(k);
+
+  -- the ids have come round to the other slot
+  if busy(1 - k) then
+    if !newer(s, slot[1 - k].seq) then
+      free_slot(1 - k);
+    end;
+  end;
+
   slot[k].seq := s;
   slot[k].t1 := false;
   slot[k].t3 := false;
   slot[k].t4 := false;
-  slot[k].fup_expired := false;
+  slot[k].aged := false;
+  slot[k].stale := false;
+  newest := k;
+  if !isundefined(last_rel) then
+    if !newer(s, last_rel) then
+      undefine last_rel;
+    end;
+  end;
   if outstanding(1 - k) then
     slot[k].dreq := DR_NONE;
   else
@@ -136,15 +164,24 @@ begin
 end;
 
 procedure commit_fup(s: seq_t);
+var hits: 0..2;
 begin
+  hits := 0;
   for k: slot_t do
     if busy(k) then
-      if slot[k].seq = s & !slot[k].t1 then
-        slot[k].t1 := true;
-        slot[k].fup_expired := false;
+      if slot[k].seq = s then
+        hits := hits + 1;
+        if !slot[k].t1 then
+          slot[k].t1 := true;
+          -- the age matters no more once the Delay_Req is on its way
+          if slot[k].dreq != DR_NONE then
+            slot[k].aged := false;
+          end;
+        end;
       end;
     end;
   end;
+  assert hits <= 1 "Follow_Up matches both slots";
 end;
 
 procedure commit_dresp(d: dseq_t);
@@ -185,8 +222,12 @@ begin
   assert slot[k].t1 & slot[k].t3 & slot[k].t4 "partial record released";
   assert !rec_valid "record overwritten";
   assert isundefined(last_rel) | newer(slot[k].seq, last_rel) "release out of order";
+  assert !slot[k].stale "release of a Sync accepted before the last release";
   rec_valid := true;
   last_rel := slot[k].seq;
+  if busy(1 - k) & newest = k then
+    slot[1 - k].stale := true;
+  end;
   free_slot(k);
   if busy(1 - k) then
     if !newer(slot[1 - k].seq, last_rel) then
@@ -205,6 +246,7 @@ begin
   undefine last_rel;
   tlv := false;
   rec_valid := false;
+  undefine newest;
   undefine hold;
   commit_gap := false;
   undefine in_flight;
@@ -213,34 +255,37 @@ begin
   undefine stamp_dseq;
 end;
 
--- timer choices: 0 none, 1 and 2 Follow_Up age of slot 0 and 1, 3 Delay_Req age,
+-- transmitter choices: 0 busy, 1 free while dmtd_calm_i is low, 2 free and calm
+-- timer choices: 0 none, 1 and 2 age of slot 0 and 1, 3 Delay_Req age,
 -- 4 Announce; expired flags stay set, so two timeouts can be pending together
-ruleset c: commit_t; stamp_in: boolean; tx_free: boolean; timer: 0..4;
-        ready: boolean do
+ruleset c: commit_t; stamp_in: boolean; tx: 0..2; timer: 0..4; ready: boolean do
   rule "cycle"
     -- frames are far apart, so no commits in back-to-back cycles
     (c = 0 | !commit_gap)
     -- a transmit stamp follows its own Delay_Req
     & (!stamp_in | !isundefined(in_flight.slot))
     -- the transmitter is busy with a Delay_Req frame until its stamp is back
-    & (!tx_free | isundefined(in_flight.slot))
+    & (tx = 0 | (isundefined(in_flight.slot) & any_wanted()))
     & (c <= 2 * SEQ_N | c > 2 * SEQ_N + DSEQ_N | resp_ok(c - 2 * SEQ_N - 1))
-    & (timer != 1 | (busy(0) & !slot[0].t1 & !slot[0].fup_expired))
-    & (timer != 2 | (busy(1) & !slot[1].t1 & !slot[1].fup_expired))
+    & (timer != 1 | (busy(0) & !slot[0].aged & (!slot[0].t1 | slot[0].dreq = DR_NONE)))
+    & (timer != 2 | (busy(1) & !slot[1].aged & (!slot[1].t1 | slot[1].dreq = DR_NONE)))
     & (timer != 3 | (!dreq_expired & (outstanding(0) | outstanding(1))))
     & (timer != 4 | !announce_expired)
+    & (!ready | rec_valid)
   ==>
   var wanted: boolean;
   var k: slot_t;
   var arrived: owner_t;
   var done: boolean;
+  var sent: boolean;
+  var early: boolean;
   begin
     -- timers that reach their timeout in this cycle
     switch timer
     case 1:
-      slot[0].fup_expired := true;
+      slot[0].aged := true;
     case 2:
-      slot[1].fup_expired := true;
+      slot[1].aged := true;
     case 3:
       dreq_expired := true;
     case 4:
@@ -277,6 +322,7 @@ ruleset c: commit_t; stamp_in: boolean; tx_free: boolean; timer: 0..4;
 
     -- one event per cycle, in priority order
     done := false;
+    sent := false;
     if c != 0 then
       done := true;
       if c <= SEQ_N then
@@ -295,7 +341,7 @@ ruleset c: commit_t; stamp_in: boolean; tx_free: boolean; timer: 0..4;
       done := true;
     end;
 
-    if !done & wanted & tx_free then
+    if !done & wanted & tx = 2 then
       slot[k].dreq := DR_SENT;
       slot[k].dseq := next_dseq;
       in_flight.slot := k;
@@ -304,6 +350,7 @@ ruleset c: commit_t; stamp_in: boolean; tx_free: boolean; timer: 0..4;
       next_dseq := (next_dseq + 1) % DSEQ_N;
       dreq_expired := false;
       done := true;
+      sent := true;
     end;
 
     if !done & STAMP_FIRST = 0 & !isundefined(hold.slot) then
@@ -333,14 +380,16 @@ ruleset c: commit_t; stamp_in: boolean; tx_free: boolean; timer: 0..4;
         end;
         dreq_expired := false;
         done := true;
-      elsif busy(0) & !slot[0].t1 & slot[0].fup_expired then
+      elsif age_out(0) then
         free_slot(0);
         done := true;
-      elsif busy(1) & !slot[1].t1 & slot[1].fup_expired then
+      elsif age_out(1) then
         free_slot(1);
         done := true;
       end;
     end;
+
+    early := done;
 
     -- release of the older complete slot, held back by a waiting record
     if !done & !(rec_valid & !ready) & (complete(0) | complete(1)) then
@@ -377,8 +426,30 @@ ruleset c: commit_t; stamp_in: boolean; tx_free: boolean; timer: 0..4;
     end;
 
     commit_gap := c != 0;
+
+    -- environment checks
+    if sent then
+      assert tx = 2 "Delay_Req sent while the stamp block is not calm";
+    end;
+    -- a cycle left to a release or to nothing has no age timeout pending
+    if !early then
+      for j: slot_t do
+        if busy(j) then
+          assert !(slot[j].aged & (!slot[j].t1 | slot[j].dreq = DR_NONE))
+            "slot kept past its age timeout";
+        end;
+      end;
+    end;
   end;
 end;
 
 invariant "at most one slot outstanding"
   !(outstanding(0) & outstanding(1));
+
+invariant "slots hold different ids"
+  !(busy(0) & busy(1) & slot[0].seq = slot[1].seq);
+
+invariant "no slot half the id space behind the last accepted Sync"
+  forall k: slot_t do
+    !busy(k) | slot[k].seq = last_acc | newer(last_acc, slot[k].seq)
+  end;
