@@ -250,6 +250,13 @@ begin
     discard(k);
   end;
 
+  -- the ids have come round to the other slot
+  if busy(1 - k) then
+    if !newer(s, slot[1 - k].seq) then
+      discard(1 - k);
+    end;
+  end;
+
   waiting := outstanding(1 - k);
 
   undefine slot[k];
@@ -622,6 +629,15 @@ ruleset k: slot_t do
     discard(k);
   end;
 
+  -- a slot without a Delay_Req is never owed a release, so its age timeout is
+  -- no fault and may come at any time
+  rule "slave age timeout without Delay_Req"
+    busy(k) & slot[k].dreq = DR_NONE
+  ==>
+  begin
+    discard(k);
+  end;
+
   rule "slave Delay_Resp timeout"
     busy(k) & slot[k].dreq = DR_SENT & !slot[k].t4
     & (faults < FAULT_MAX | slot[k].seq = m_seq)
@@ -716,3 +732,5 @@ ruleset i: 0..CAP-1 do
   end;
 end;
 
+invariant "slots hold different ids"
+  !(busy(0) & busy(1) & slot[0].seq = slot[1].seq);
