@@ -20,7 +20,12 @@ change it sends the TLV before any further Delay_Resp, and it sends neither
 while its receive link is down. The slave implements the assembler rules of
 the protocol engine section: two slots, one outstanding Delay_Req with its own
 sequenceId, Sync order against the last accepted Sync, the restart count, the
-release conditions and the discard of an overtaken slot.
+release conditions, the discard of an overtaken slot and of a slot whose id a
+new Sync has come round to, and the age timeout of a slot without a
+Delay_Req. That timeout can fire at any time, because such a slot is never
+owed a release. The Delay_Req hold while the stamp block is not calm needs no
+rule of its own here, because the slave may leave a wanted Delay_Req unsent
+for any number of steps.
 
 Each direction holds two messages in flight. The link can drop, duplicate or
 deliver out of order any message, and the master can step its time, lose and
@@ -33,7 +38,8 @@ carries the master incarnation that sent it, and the model tracks how many
 Syncs ago the last release was made. The chosen faults per run are limited
 (see Results), and each of them, like a timeout, ends a good run. A good run
 starts at a Sync sent over an empty link while the slave holds the TLV of the
-current master epoch, and every slot filled during it is owed a release.
+current master epoch. Every slot filled during it is owed a release until a
+second newer Sync is accepted, after which its exchange is no longer in time.
 
 =======================================  ===================================================
 Check                                    Fails when
@@ -43,6 +49,7 @@ one exchange per record                  t1, t2, t4 or the stored TLV of a relea
 release order                            a record is released that is not newer in real
                                          time than the previous release
 nothing lost on a good link              a slot owed a release is discarded
+one slot per id                          both slots hold the same sequenceId
 =======================================  ===================================================
 
 Assembler model
@@ -51,11 +58,16 @@ Assembler model
 One rule firing is one ref cycle. The environment chooses in each cycle a
 receive commit (Sync, Follow_Up or Delay_Resp by id, or Signaling), whether
 the transmit stamp of the Delay_Req in flight arrives, whether the
-transmitter is free for a Delay_Req, which timer reaches its timeout and
-whether ``rec_ready_i`` is high. The assembler then applies at most one event
-in the order of the protocol engine section, with the stamp holding register,
-the Follow_Up and Delay_Req timers, the Announce timeout and the record
-handshake.
+transmitter is free for a Delay_Req and ``dmtd_calm_i`` is high, which timer
+reaches its timeout and whether ``rec_ready_i`` is high. The assembler then
+applies at most one event in the order of the protocol engine section, with
+the stamp holding register, the Delay_Req hold while ``dmtd_calm_i`` is low,
+the age timeout of a slot without t1 or with dreq none, the Delay_Resp and
+Announce timeouts, the record handshake, the discard of a slot whose id a new
+Sync has come round to, and the clearing of the last released sequenceId.
+The age of a slot reaches its timeout at a cycle of the environment's
+choosing and stays reached, so every timeout value is covered, including the
+Follow_Up timeout being off.
 
 The environment keeps to the timing of the real link: no receive commits in
 back-to-back cycles, a transmit stamp arrives after its own Delay_Req and
@@ -72,8 +84,17 @@ no lost stamp                            a stamp is dropped while its own slot w
                                          or a new stamp overwrites a held one
 whole record                             a release is made without t1, t3 and t4
 record handshake                         a release overwrites a record not yet taken
-release order                            a released seq is not newer than the last
+release order                            a released seq is not newer than the last, or
+                                         its Sync was accepted before the last release
 at most one outstanding slot             two slots want or wait for a Delay_Resp
+calm hold                                a Delay_Req is chosen while ``dmtd_calm_i`` is low
+age timeout                              a cycle whose event is a release, or that has no
+                                         event, ends with a slot past its age timeout that
+                                         lacks t1 or has dreq none
+one slot per id                          both slots hold the same seq, or a Follow_Up
+                                         matches both
+id distance                              a busy slot's seq is neither the last accepted
+                                         Sync's nor older than it
 =======================================  ===================================================
 
 What the models leave out
@@ -112,17 +133,23 @@ Rules the models decided
 #. An exchange is owed a release only when its Sync arrives after the
    Delay_Resp of the previous one and it completes before a second newer Sync
    arrives. A Sync that finds another slot outstanding gets no Delay_Req, so
-   its exchange is lost. The models let such a slot stay until two newer
-   Syncs have been accepted. The RTL now also discards it when its age
-   reaches the Follow_Up timeout (protocol engine section), a rule the models
-   do not contain. It cannot change a release, because such a slot is never
-   owed one and never owns a stamp.
+   its exchange is lost. Such a slot is freed by its age timeout or by the
+   second newer Sync. Because the age timeout can free it first, the second
+   newer Sync may find a free slot and leave an older slot in place, so the
+   message model ends the debt of a slot when the second newer Sync is
+   accepted and not when that Sync discards it.
 #. A held transmit stamp must be applied before the next Delay_Req is chosen.
    With the Delay_Req choice ahead of the stamp, a stale stamp becomes t3 of
    the next Delay_Req (counterexample 3). The order is safe only because a
    stamp arrives within eight cycles of its SFD while the frame keeps the
    transmitter busy for about 29 cycles. The assembler model runs with the
    stamp ahead of the Delay_Req choice.
+#. A slot whose Delay_Req is held while ``dmtd_calm_i`` is low and that
+   already has t1 never ages out, and the Syncs that follow get no
+   Delay_Req. Without the discard of a slot whose id a new Sync has come round
+   to, such a slot stays until the ids come round to it, and the Follow_Up of
+   the new Sync with that id matches both slots (counterexample 4). The
+   models run with the discard.
 
 Results
 ~~~~~~~
@@ -196,3 +223,12 @@ include.
      - The old stamp is dropped and the new exchange takes its own t3.
      - With the Delay_Req choice ahead of the stamp, the old stamp becomes t3
        of the new Delay_Req.
+   * - 4
+     - Slave role with ``cfg_fup_timeout_i`` below the Sync interval. Accept
+       Sync 0 and its Follow_Up while ``dmtd_calm_i`` is low, and keep it low.
+       Send Syncs 1 to 0xFFFF and then Sync 0 again, each with its Follow_Up,
+       and let each of them age out without a Delay_Req.
+     - Sync 0x8000 discards the slot of the first Sync 0 (``ptp_evt_o[2]``),
+       and the last Follow_Up completes only the slot of the second Sync 0.
+     - Without the discard, the first Sync 0 keeps its slot, both slots hold
+       id 0, and the last Follow_Up matches both.

@@ -69,6 +69,7 @@ type
     t4_ep: ep_t;
     t4_inc: inc_t;
     clean: boolean;
+    passed: boolean;
   end;
 
 var
@@ -257,6 +258,15 @@ begin
     end;
   end;
 
+  -- an exchange not complete when a second newer Sync arrives is owed nothing
+  if busy(1 - k) then
+    if slot[1 - k].passed then
+      slot[1 - k].clean := false;
+    else
+      slot[1 - k].passed := true;
+    end;
+  end;
+
   waiting := outstanding(1 - k);
 
   undefine slot[k];
@@ -265,6 +275,7 @@ begin
   slot[k].t2_inc := inc;
   slot[k].t1 := false;
   slot[k].t4 := false;
+  slot[k].passed := false;
   -- a Sync that comes before the previous Delay_Resp is owed nothing
   slot[k].clean := calm & !waiting;
   if waiting then
