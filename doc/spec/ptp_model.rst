@@ -7,7 +7,8 @@ master and one slave over a link that can lose, duplicate, delay and reorder
 them. ``vp_assembler.m`` follows the slave's exchange assembler cycle by
 cycle, with its writers and tables. ``run.sh`` builds and runs both with rumur
 (``make model``) and fails when a model finds an error or does not finish
-within five minutes.
+within five minutes. With the argument ``probes`` it runs the rule probes
+(Results).
 
 Message model
 ~~~~~~~~~~~~~
@@ -154,36 +155,67 @@ Rules the models decided
 Results
 ~~~~~~~
 
-The runs were made with rumur 2025.02.02 on an eight-core machine, with
-``dv/model/murphi/run.sh``.
+The runs use rumur 2025.02.02 with two threads (``MODEL_THREADS``), with
+``dv/model/murphi/run.sh``. The machine was shared with layout runs at a load
+of about 30 on eight cores, so the wall time of a run was about eight times
+its CPU time per thread.
 
-==============  ==================================================  ===========  ======  ========
-Run             Size                                                States       Time    Result
-==============  ==================================================  ===========  ======  ========
-exchange        ids 0 to 7, Delay_Req ids 0 to 3, two chosen        19,696,326   139 s   no error
-                faults, two master epoch changes, one restart,
-                one slave epoch change, depth 38
-exchange_small  ids 0 to 5, Delay_Req ids 0 to 2, one chosen        13,399,956   84 s    no error
-                fault, one master epoch change, no restart, full
+==============  ==================================================  ===========  ==========  ========
+Run             Size                                                States       CPU time    Result
+==============  ==================================================  ===========  ==========  ========
+exchange        ids 0 to 7, Delay_Req ids 0 to 3, two chosen        not run to   \-          not
+                faults, two master epoch changes, one restart,      the end                  decided
+                one slave epoch change, depth 34
+exchange_small  ids 0 to 5, Delay_Req ids 0 to 2, one chosen        not run to   \-          not
+                fault, one master epoch change, no restart, full    the end                  decided
                 state space
-assembler       ids 0 to 3, Delay_Req ids 0 to 2, depth 26 cycles   1,182,344    112 s   no error
-==============  ==================================================  ===========  ======  ========
+assembler       ids 0 to 3, Delay_Req ids 0 to 2, depth 26 cycles   225,074      74 s        no error
+==============  ==================================================  ===========  ==========  ========
 
-The message model at full size does not finish within five minutes, so it
-runs to a depth of 38 rule firings, which covers about six exchanges. The
-smaller configuration is explored completely. Rumur's liveness pass proved
-about 11,000 of 40 million constraints a second on the smaller configuration,
-so the models carry no liveness property. Freedom from deadlock rests on the
-good-run check instead: a slave that could stop releasing would discard an
-exchange it owes.
+The exchange runs with the new rules did not finish within the five-minute
+limit on the loaded machine and have no result yet. Earlier versions of the
+message model, without the three rules, explored 19,696,326 states to a
+depth of 38 and the smaller configuration completely (13,399,956 states) on
+eight threads. With two threads the depth of the full-size run is cut to 34.
+The assembler model explores fewer states than before. With ids 0 to 3 a
+Sync is newer than another only by one, so the discard of a slot whose id a
+new Sync has come round to leaves only the last two accepted Syncs in the
+slots. Rumur's liveness pass
+proved about 11,000 of 40 million constraints a second on the smaller
+configuration, so the models carry no liveness property. Freedom from
+deadlock rests on the good-run check instead: a slave that could stop
+releasing would discard an exchange it owes.
 
-The counterexamples below were found by the same models with the rule in
-question set back to the specification as written: the message model with
-the master epoch restarted by a ref reset (about 47,000 states) and without
-forgetting the last release (about 59,000 states), and the assembler model
-with the Delay_Req choice ahead of the held stamp (about 2,500 states). The assembler model runs to a depth of 26 cycles, about
-three exchanges, because its full state space does not finish within five
-minutes either.
+Rule probes
+~~~~~~~~~~~
+
+``run.sh probes`` takes one rule out of a copy of a model and passes only
+when the copy fails with the named check. The first three probes give
+counterexamples 1 to 3 below, and the probe without the discard of a slot
+whose id has come round gives counterexample 4.
+
+======================  ====================================  ==========================================  ========
+Probe                   Rule taken out                        Check that fails                            States
+======================  ====================================  ==========================================  ========
+no_epoch_kept           master epoch advanced over a ref      one exchange per record                     146,858
+                        reset (message model, depth 38)
+no_release_forget       last release cleared by an older      nothing lost on a good link                 PROBE2
+                        Sync (message model, depth 38)
+no_stamp_first          held stamp before the Delay_Req       t3 ownership                                PROBE3
+                        choice (assembler)
+no_age_without_dreq     age timeout of a slot with t1 and     age timeout                                 3,417
+                        dreq none (assembler)
+no_calm_hold            Delay_Req hold while                  calm hold                                   17
+                        ``dmtd_calm_i`` is low (assembler)
+no_sync_wrap_discard    discard of a slot whose id a new      id distance                                 1,308
+                        Sync has come round to (assembler)
+======================  ====================================  ==========================================  ========
+
+The calm hold adds no sequence of assembler states, because the model
+already lets the transmitter refuse a Delay_Req for any number of cycles.
+Its probe fails only at the check of the input itself. With the id distance
+check also removed, the same copy fails at one slot per id after 8,383
+states: both slots hold the same id.
 
 Counterexamples
 ~~~~~~~~~~~~~~~

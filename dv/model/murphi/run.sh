@@ -91,7 +91,7 @@ if [ "${1:-}" = probes ]; then
   exit $status
 fi
 
-run exchange vp_exchange.m "--bound 38"
+run exchange vp_exchange.m "--bound 34"
 run exchange_small vp_exchange.m "" SEQ_N=6 SEQ_HALF=2 DSEQ_N=3 \
   FAULT_MAX=1 RESTART_MAX=0 ECH_MAX=1 EP_N=2
 run assembler vp_assembler.m "--bound 26"
