@@ -199,9 +199,9 @@ Probe                   Rule taken out                        Check that fails  
 ======================  ====================================  ==========================================  ========
 no_epoch_kept           master epoch advanced over a ref      one exchange per record                     146,858
                         reset (message model, depth 38)
-no_release_forget       last release cleared by an older      nothing lost on a good link                 PROBE2
+no_release_forget       last release cleared by an older      nothing lost on a good link                 not run
                         Sync (message model, depth 38)
-no_stamp_first          held stamp before the Delay_Req       t3 ownership                                PROBE3
+no_stamp_first          held stamp before the Delay_Req       t3 ownership                                not run
                         choice (assembler)
 no_age_without_dreq     age timeout of a slot with t1 and     age timeout                                 3,417
                         dreq none (assembler)
@@ -210,6 +210,11 @@ no_calm_hold            Delay_Req hold while                  calm hold         
 no_sync_wrap_discard    discard of a slot whose id a new      id distance                                 1,308
                         Sync has come round to (assembler)
 ======================  ====================================  ==========================================  ========
+
+The probes no_release_forget and no_stamp_first have not been run against
+the models with the new rules, so their checks are the ones that failed for
+counterexamples 2 and 3 before. The three assembler probes of the new rules
+were run by hand with the same edits, depth and thread count.
 
 The calm hold adds no sequence of assembler states, because the model
 already lets the transmitter refuse a Delay_Req for any number of cycles.
