@@ -7,7 +7,8 @@ master and one slave over a link that can lose, duplicate, delay and reorder
 them. ``vp_assembler.m`` follows the slave's exchange assembler cycle by
 cycle, with its writers and tables. ``run.sh`` builds and runs both with rumur
 (``make model``) and fails when a model finds an error or does not finish
-within five minutes.
+within five minutes. With the argument ``probes`` it runs the rule probes
+(Results).
 
 Message model
 ~~~~~~~~~~~~~
@@ -20,7 +21,12 @@ change it sends the TLV before any further Delay_Resp, and it sends neither
 while its receive link is down. The slave implements the assembler rules of
 the protocol engine section: two slots, one outstanding Delay_Req with its own
 sequenceId, Sync order against the last accepted Sync, the restart count, the
-release conditions and the discard of an overtaken slot.
+release conditions, the discard of an overtaken slot and of a slot whose id a
+new Sync has come round to, and the age timeout of a slot without a
+Delay_Req. That timeout can fire at any time, because such a slot is never
+owed a release. The Delay_Req hold while the stamp block is not calm needs no
+rule of its own here, because the slave may leave a wanted Delay_Req unsent
+for any number of steps.
 
 Each direction holds two messages in flight. The link can drop, duplicate or
 deliver out of order any message, and the master can step its time, lose and
@@ -33,7 +39,8 @@ carries the master incarnation that sent it, and the model tracks how many
 Syncs ago the last release was made. The chosen faults per run are limited
 (see Results), and each of them, like a timeout, ends a good run. A good run
 starts at a Sync sent over an empty link while the slave holds the TLV of the
-current master epoch, and every slot filled during it is owed a release.
+current master epoch. Every slot filled during it is owed a release until a
+second newer Sync is accepted, after which its exchange is no longer in time.
 
 =======================================  ===================================================
 Check                                    Fails when
@@ -43,6 +50,7 @@ one exchange per record                  t1, t2, t4 or the stored TLV of a relea
 release order                            a record is released that is not newer in real
                                          time than the previous release
 nothing lost on a good link              a slot owed a release is discarded
+one slot per id                          both slots hold the same sequenceId
 =======================================  ===================================================
 
 Assembler model
@@ -51,11 +59,16 @@ Assembler model
 One rule firing is one ref cycle. The environment chooses in each cycle a
 receive commit (Sync, Follow_Up or Delay_Resp by id, or Signaling), whether
 the transmit stamp of the Delay_Req in flight arrives, whether the
-transmitter is free for a Delay_Req, which timer reaches its timeout and
-whether ``rec_ready_i`` is high. The assembler then applies at most one event
-in the order of the protocol engine section, with the stamp holding register,
-the Follow_Up and Delay_Req timers, the Announce timeout and the record
-handshake.
+transmitter is free for a Delay_Req and ``dmtd_calm_i`` is high, which timer
+reaches its timeout and whether ``rec_ready_i`` is high. The assembler then
+applies at most one event in the order of the protocol engine section, with
+the stamp holding register, the Delay_Req hold while ``dmtd_calm_i`` is low,
+the age timeout of a slot without t1 or with dreq none, the Delay_Resp and
+Announce timeouts, the record handshake, the discard of a slot whose id a new
+Sync has come round to, and the clearing of the last released sequenceId.
+The age of a slot reaches its timeout at a cycle of the environment's
+choosing and stays reached, so every timeout value is covered, including the
+Follow_Up timeout being off.
 
 The environment keeps to the timing of the real link: no receive commits in
 back-to-back cycles, a transmit stamp arrives after its own Delay_Req and
@@ -72,8 +85,17 @@ no lost stamp                            a stamp is dropped while its own slot w
                                          or a new stamp overwrites a held one
 whole record                             a release is made without t1, t3 and t4
 record handshake                         a release overwrites a record not yet taken
-release order                            a released seq is not newer than the last
+release order                            a released seq is not newer than the last, or
+                                         its Sync was accepted before the last release
 at most one outstanding slot             two slots want or wait for a Delay_Resp
+calm hold                                a Delay_Req is chosen while ``dmtd_calm_i`` is low
+age timeout                              a cycle whose event is a release, or that has no
+                                         event, ends with a slot past its age timeout that
+                                         lacks t1 or has dreq none
+one slot per id                          both slots hold the same seq, or a Follow_Up
+                                         matches both
+id distance                              a busy slot's seq is neither the last accepted
+                                         Sync's nor older than it
 =======================================  ===================================================
 
 What the models leave out
@@ -112,51 +134,93 @@ Rules the models decided
 #. An exchange is owed a release only when its Sync arrives after the
    Delay_Resp of the previous one and it completes before a second newer Sync
    arrives. A Sync that finds another slot outstanding gets no Delay_Req, so
-   its exchange is lost. The models let such a slot stay until two newer
-   Syncs have been accepted. The RTL now also discards it when its age
-   reaches the Follow_Up timeout (protocol engine section), a rule the models
-   do not contain. It cannot change a release, because such a slot is never
-   owed one and never owns a stamp.
+   its exchange is lost. Such a slot is freed by its age timeout or by the
+   second newer Sync. Because the age timeout can free it first, the second
+   newer Sync may find a free slot and leave an older slot in place, so the
+   message model ends the debt of a slot when the second newer Sync is
+   accepted and not when that Sync discards it.
 #. A held transmit stamp must be applied before the next Delay_Req is chosen.
    With the Delay_Req choice ahead of the stamp, a stale stamp becomes t3 of
    the next Delay_Req (counterexample 3). The order is safe only because a
    stamp arrives within eight cycles of its SFD while the frame keeps the
    transmitter busy for about 29 cycles. The assembler model runs with the
    stamp ahead of the Delay_Req choice.
+#. A slot whose Delay_Req is held while ``dmtd_calm_i`` is low and that
+   already has t1 never ages out, and the Syncs that follow get no
+   Delay_Req. Without the discard of a slot whose id a new Sync has come round
+   to, such a slot stays until the ids come round to it, and the Follow_Up of
+   the new Sync with that id matches both slots (counterexample 4). The
+   models run with the discard.
 
 Results
 ~~~~~~~
 
-The runs were made with rumur 2025.02.02 on an eight-core machine, with
-``dv/model/murphi/run.sh``.
+The runs use rumur 2025.02.02 with two threads (``MODEL_THREADS``), with
+``dv/model/murphi/run.sh``. The machine was shared with layout runs at a load
+of about 30 on eight cores, so the wall time of a run was about eight times
+its CPU time per thread.
 
-==============  ==================================================  ===========  ======  ========
-Run             Size                                                States       Time    Result
-==============  ==================================================  ===========  ======  ========
-exchange        ids 0 to 7, Delay_Req ids 0 to 3, two chosen        19,696,326   139 s   no error
-                faults, two master epoch changes, one restart,
-                one slave epoch change, depth 38
-exchange_small  ids 0 to 5, Delay_Req ids 0 to 2, one chosen        13,399,956   84 s    no error
-                fault, one master epoch change, no restart, full
+==============  ==================================================  ===========  ==========  ========
+Run             Size                                                States       CPU time    Result
+==============  ==================================================  ===========  ==========  ========
+exchange        ids 0 to 7, Delay_Req ids 0 to 3, two chosen        not run to   \-          not
+                faults, two master epoch changes, one restart,      the end                  decided
+                one slave epoch change, depth 34
+exchange_small  ids 0 to 5, Delay_Req ids 0 to 2, one chosen        not run to   \-          not
+                fault, one master epoch change, no restart, full    the end                  decided
                 state space
-assembler       ids 0 to 3, Delay_Req ids 0 to 2, depth 26 cycles   1,182,344    112 s   no error
-==============  ==================================================  ===========  ======  ========
+assembler       ids 0 to 3, Delay_Req ids 0 to 2, depth 26 cycles   225,074      74 s        no error
+==============  ==================================================  ===========  ==========  ========
 
-The message model at full size does not finish within five minutes, so it
-runs to a depth of 38 rule firings, which covers about six exchanges. The
-smaller configuration is explored completely. Rumur's liveness pass proved
-about 11,000 of 40 million constraints a second on the smaller configuration,
-so the models carry no liveness property. Freedom from deadlock rests on the
-good-run check instead: a slave that could stop releasing would discard an
-exchange it owes.
+The exchange runs with the new rules did not finish within the five-minute
+limit on the loaded machine and have no result yet. Earlier versions of the
+message model, without the three rules, explored 19,696,326 states to a
+depth of 38 and the smaller configuration completely (13,399,956 states) on
+eight threads. With two threads the depth of the full-size run is cut to 34.
+The assembler model explores fewer states than before. With ids 0 to 3 a
+Sync is newer than another only by one, so the discard of a slot whose id a
+new Sync has come round to leaves only the last two accepted Syncs in the
+slots. Rumur's liveness pass
+proved about 11,000 of 40 million constraints a second on the smaller
+configuration, so the models carry no liveness property. Freedom from
+deadlock rests on the good-run check instead: a slave that could stop
+releasing would discard an exchange it owes.
 
-The counterexamples below were found by the same models with the rule in
-question set back to the specification as written: the message model with
-the master epoch restarted by a ref reset (about 47,000 states) and without
-forgetting the last release (about 59,000 states), and the assembler model
-with the Delay_Req choice ahead of the held stamp (about 2,500 states). The assembler model runs to a depth of 26 cycles, about
-three exchanges, because its full state space does not finish within five
-minutes either.
+Rule probes
+~~~~~~~~~~~
+
+``run.sh probes`` takes one rule out of a copy of a model and passes only
+when the copy fails with the named check. The first three probes give
+counterexamples 1 to 3 below, and the probe without the discard of a slot
+whose id has come round gives counterexample 4.
+
+======================  ====================================  ==========================================  ========
+Probe                   Rule taken out                        Check that fails                            States
+======================  ====================================  ==========================================  ========
+no_epoch_kept           master epoch advanced over a ref      one exchange per record                     146,858
+                        reset (message model, depth 38)
+no_release_forget       last release cleared by an older      nothing lost on a good link                 not run
+                        Sync (message model, depth 38)
+no_stamp_first          held stamp before the Delay_Req       t3 ownership                                not run
+                        choice (assembler)
+no_age_without_dreq     age timeout of a slot with t1 and     age timeout                                 3,417
+                        dreq none (assembler)
+no_calm_hold            Delay_Req hold while                  calm hold                                   17
+                        ``dmtd_calm_i`` is low (assembler)
+no_sync_wrap_discard    discard of a slot whose id a new      id distance                                 1,308
+                        Sync has come round to (assembler)
+======================  ====================================  ==========================================  ========
+
+The probes no_release_forget and no_stamp_first have not been run against
+the models with the new rules, so their checks are the ones that failed for
+counterexamples 2 and 3 before. The three assembler probes of the new rules
+were run by hand with the same edits, depth and thread count.
+
+The calm hold adds no sequence of assembler states, because the model
+already lets the transmitter refuse a Delay_Req for any number of cycles.
+Its probe fails only at the check of the input itself. With the id distance
+check also removed, the same copy fails at one slot per id after 8,383
+states: both slots hold the same id.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -196,3 +260,12 @@ include.
      - The old stamp is dropped and the new exchange takes its own t3.
      - With the Delay_Req choice ahead of the stamp, the old stamp becomes t3
        of the new Delay_Req.
+   * - 4
+     - Slave role with ``cfg_fup_timeout_i`` below the Sync interval. Accept
+       Sync 0 and its Follow_Up while ``dmtd_calm_i`` is low, and keep it low.
+       Send Syncs 1 to 0xFFFF and then Sync 0 again, each with its Follow_Up,
+       and let each of them age out without a Delay_Req.
+     - Sync 0x8000 discards the slot of the first Sync 0 (``ptp_evt_o[2]``),
+       and the last Follow_Up completes only the slot of the second Sync 0.
+     - Without the discard, the first Sync 0 keeps its slot, both slots hold
+       id 0, and the last Follow_Up matches both.

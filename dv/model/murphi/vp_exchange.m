@@ -69,6 +69,7 @@ type
     t4_ep: ep_t;
     t4_inc: inc_t;
     clean: boolean;
+    passed: boolean;
   end;
 
 var
@@ -250,6 +251,22 @@ begin
     discard(k);
   end;
 
+  -- the ids have come round to the other slot
+  if busy(1 - k) then
+    if !newer(s, slot[1 - k].seq) then
+      discard(1 - k);
+    end;
+  end;
+
+  -- an exchange not complete when a second newer Sync arrives is owed nothing
+  if busy(1 - k) then
+    if slot[1 - k].passed then
+      slot[1 - k].clean := false;
+    else
+      slot[1 - k].passed := true;
+    end;
+  end;
+
   waiting := outstanding(1 - k);
 
   undefine slot[k];
@@ -258,6 +275,7 @@ begin
   slot[k].t2_inc := inc;
   slot[k].t1 := false;
   slot[k].t4 := false;
+  slot[k].passed := false;
   -- a Sync that comes before the previous Delay_Resp is owed nothing
   slot[k].clean := calm & !waiting;
   if waiting then
@@ -622,6 +640,15 @@ ruleset k: slot_t do
     discard(k);
   end;
 
+  -- a slot without a Delay_Req is never owed a release, so its age timeout is
+  -- no fault and may come at any time
+  rule "slave age timeout without Delay_Req"
+    busy(k) & slot[k].dreq = DR_NONE
+  ==>
+  begin
+    discard(k);
+  end;
+
   rule "slave Delay_Resp timeout"
     busy(k) & slot[k].dreq = DR_SENT & !slot[k].t4
     & (faults < FAULT_MAX | slot[k].seq = m_seq)
@@ -716,3 +743,5 @@ ruleset i: 0..CAP-1 do
   end;
 end;
 
+invariant "slots hold different ids"
+  !(busy(0) & busy(1) & slot[0].seq = slot[1].seq);
