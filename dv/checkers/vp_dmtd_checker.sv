@@ -163,6 +163,7 @@ module vp_dmtd_calm_checker #(
   logic moved_q;
   int calm_q;
   int wait_q;
+  int records_q;
   longint age_q;
   longint run_q;
   longint step;
@@ -183,6 +184,7 @@ module vp_dmtd_calm_checker #(
       moved_q <= 1'b0;
       calm_q <= 0;
       wait_q <= 0;
+      records_q <= 2;
       age_q <= AGE_MAX + 1;
       run_q <= 0;
     end else begin
@@ -191,6 +193,8 @@ module vp_dmtd_calm_checker #(
       moved_q <= !take && (moved_q || !code_ok);
       if (!code_ok) wait_q <= take ? 2 : 3;
       else if (take && wait_q > 0) wait_q <= wait_q - 1;
+      if (take && !code_ok) records_q <= 0;
+      else if (take && records_q < 2) records_q <= records_q + 1;
       if (lost || slip || (take && (!code_ok || moved_q))) calm_q <= 0;
       else if (take && calm_q < 2) calm_q <= calm_q + 1;
       if (take) age_q <= 0;
@@ -212,10 +216,12 @@ module vp_dmtd_calm_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
       !code_ok |=> !stamp_fine_o && !stamp_calm_o);
 
-  // after a large step at a record, two more records before fine
+  // after a large step at a record, fine low through the second record after it
+  // records_q counts them because Verilator 5.052 misses a goto match in the first cycle
+  // after |=> and would then wait for a third record.
   a_step_record_waits :
   assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
-      take && !code_ok |=> !stamp_fine_o throughout (take [->2]));
+      records_q < 2 |-> !stamp_fine_o);
 
   // a large load, returned or not, keeps fine low until the third record after it
   a_load_waits_three_records :
