@@ -333,6 +333,14 @@ step, the servo consumes only complete and in-sequence exchanges, and every
 DAC code respects the clamp and the per-update slew. Each unit also has its own
 bound checker in ``dv/checkers``.
 
+The checkers use no goto or non-consecutive repetition and no ``throughout``.
+Verilator 5.052 does not count a goto match in the first cycle of a consequent
+that follows ``|=>``, so it would hold such a window open one match too long.
+A window of this kind is written as a counter in the checker with a plain
+implication on it. ``a_step_record_waits`` counts the records after a record
+that saw a DAC code step beyond ``VP_STAMP_STEP`` and requires the stamp phase
+to stay unknown through the cycle in which the second of them is taken.
+
 Formal proofs
 -------------
 
