@@ -46,8 +46,10 @@ Bench                              What it checks                               
 ``dv/units/osc``                   clamp (MIN above MAX too), slew against the last code,   C model clamp and slew, bench
                                    SPI modes, holdover average, ref reset in mid-frame      model written from the spec
 ``dv/units/csr``                   every register, strobes, counters, interrupts, snapshot  ``sw/vp_regs.h`` and a cycle model
-``dv/top/single_node``             robustness target, corner cases, registers and resets    C model codec and assembler
-                                   through the top level
+``dv/top/single_node``             robustness target, corner cases, registers and resets    C model codec and assembler,
+                                   through the top level, the stamp phase and the held      C model stamp rule
+                                   Delay_Req across a dmtd reset while the rx average is
+                                   already invalid (``dmtd_down``)
 ``dv/top/single_node_slave_only``  the same harness on the slave-only build                 C model codec and assembler
 ``dv/top/stamp``,                  receive stamps of vp_mac and vp_dmtd against the rx      C model stamp rule, plant truth
 ``dv/top/stamp_n14``               phase: ppm ramps through the wrap, local DAC loads,

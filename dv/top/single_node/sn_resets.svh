@@ -260,6 +260,141 @@
       fail($sformatf("%0d records after the dmtd reset", records_seen - first));
   endtask
 
+  // dmtd reset while the rx average is already invalid (k = 15), so that only
+  // dmtd_up can tell the stamp phase that the domain went down: calm low and
+  // the wanted Delay_Req held while down, no fine stamp, then Delay_Reqs again
+  // once calm and fine stamps and records once k is back at 4
+  task automatic test_dmtd_down();
+    localparam logic [31:0] CFG_SLOW = 32'h0000_0F20;
+    localparam logic [31:0] CFG_PLAIN = 32'h0000_0420;
+    localparam longint CALM_CYCLES = 6 * (N + 1);
+    longint      asserted;
+    longint      release_ps;
+    longint      calm_first_n;
+    longint      frames_before;
+    longint      coarse_before;
+    longint      fine_before;
+    longint      first;
+    longint      dreq_down;
+    longint      status_reads;
+    logic [31:0] status;
+    int          i;
+    int          k;
+    stamp_check_on = 1'b1;
+    bring_up();
+    warm_up(8);
+
+    // k = 15 clears the average, which then needs 2^15 beats, while
+    // records alone bring the calm flag back
+    apb_write(VP_REG_DMTD_CFG, CFG_SLOW);
+    for (i = 0; i < 4 * (N + 1) && u_top.rx_avg_valid; i++) @(posedge clk_ref);
+    if (u_top.rx_avg_valid) $fatal(1, "rx average still valid %0d cycles after k = 15", i);
+    slow_avg_on = 1'b1;
+    wait_cycles(3);
+    if (u_top.rx_stamp_calm) fail("calm flag still high after the average fell");
+    for (i = 0; i < 16 * (N + 1) && !u_top.rx_stamp_calm; i++) @(posedge clk_ref);
+    if (!u_top.rx_stamp_calm) $fatal(1, "calm flag not back %0d cycles after k = 15", i);
+    calm_first_n = calm_rise_n;
+
+    // exchanges go on with coarse stamps, and each is discarded
+    frames_before = tx_frames;
+    coarse_before = model_coarse;
+    for (k = 0; k < 4; k++) exchange(k, 1'b0);
+    wait_cycles(100);
+    $display("k = 15: calm in cycle %0d, %0d Delay_Req, %0d coarse discards", calm_first_n,
+             tx_frames - frames_before, model_coarse - coarse_before);
+    if (tx_frames - frames_before < 4 || model_coarse - coarse_before < 4)
+      fail($sformatf("k = 15: %0d Delay_Req and %0d coarse discards over 4 exchanges",
+                     tx_frames - frames_before, model_coarse - coarse_before));
+    if (u_top.rx_avg_valid || !u_top.rx_stamp_calm || !u_top.dmtd_up || !u_top.srv_hlp_locked)
+      $fatal(1, "before the dmtd reset: average valid %0d calm %0d up %0d helper locked %0d",
+             u_top.rx_avg_valid, u_top.rx_stamp_calm, u_top.dmtd_up, u_top.srv_hlp_locked);
+
+    // the reset under exchanges, with STATUS read while it is held
+    asserted = -1;
+    status_reads = 0;
+    fork
+      begin
+        wait_cycles(600);
+        asserted = ref_index($time);
+        #(3000);
+        rst_dmtd_n = 1'b0;
+        release_ps = RELEASE_PS + ((($time + 40_000_000 - RELEASE_PS) * 1000) /
+                                   (N * HLP_PERIOD_FS) + 1) * (N * HLP_PERIOD_FS / 1000);
+        wait_cycles(20);
+        apb_read(VP_REG_STATUS, status);
+        status_reads++;
+        if (status[VP_STATUS_DMTD_UP] || status[VP_STATUS_RX_AVG_VALID])
+          fail($sformatf("STATUS %08h while the dmtd domain is in reset", status));
+        #(release_ps - $time);
+        rst_dmtd_n = 1'b1;
+      end
+    join_none
+    k = 0;
+    while (k < 60 && !(asserted >= 0 && dmtd_down_n >= asserted && dmtd_rise_n > dmtd_down_n &&
+                       calm_rise_n > dmtd_rise_n && dreq_after_calm_n >= calm_rise_n)) begin
+      exchange(4 + k, 1'b0);
+      k++;
+    end
+    for (int j = 0; j < 4; j++) exchange(64 + j, 1'b0);
+    wait_idle();
+    wait_cycles(100);
+
+    dreq_down = 0;
+    foreach (dreq_start_n[j])
+      if (dreq_start_n[j] >= dmtd_down_n + 2 && dreq_start_n[j] < calm_rise_n) dreq_down++;
+    $display("dmtd reset in cycle %0d: up fell %0d, released %0d, up rose %0d", asserted,
+             dmtd_down_n, dmtd_release_n, dmtd_rise_n);
+    $display("%0d cycles with a Delay_Req wanted while down, %0d usable records after it",
+             dreq_wanted_down, records_after_up.size());
+    $display("calm again in cycle %0d, first Delay_Req after it in %0d", calm_rise_n,
+             dreq_after_calm_n);
+
+    // down: calm low, the wanted Delay_Req held, nothing fine
+    if (status_reads != 1) fail("STATUS not read during the dmtd reset");
+    if (dmtd_down_n < asserted || dmtd_down_n > asserted + 6)
+      fail($sformatf("dmtd_up fell in cycle %0d, the reset came in %0d", dmtd_down_n, asserted));
+    if (calm_while_down != 0)
+      fail($sformatf("stamp phase calm in %0d cycles after dmtd_up was low", calm_while_down));
+    if (dreq_wanted_down == 0) fail("no Delay_Req was wanted while the dmtd domain was down");
+    if (dreq_down != 0)
+      fail($sformatf("%0d Delay_Req sent between dmtd_up falling and calm again", dreq_down));
+    if (dreq_while_restless != 0)
+      fail($sformatf("%0d Delay_Req sent while the stamp phase was not calm",
+                     dreq_while_restless));
+    if (fine_while_slow != 0 || fine_stamps_slow != 0)
+      fail($sformatf("with the average invalid: fine stamp phase in %0d cycles, %0d fine stamps",
+                     fine_while_slow, fine_stamps_slow));
+    if (coarse_stamps_slow == 0) fail("no receive stamp while the average was invalid");
+
+    // up again: calm no earlier than 6(N+1) cycles after the second usable record
+    if (records_after_up.size() < 2) begin
+      fail($sformatf("%0d usable records after the dmtd reset", records_after_up.size()));
+    end else if (calm_rise_n < records_after_up[1] + CALM_CYCLES) begin
+      fail($sformatf("calm again in cycle %0d, second record in %0d", calm_rise_n,
+                     records_after_up[1]));
+    end
+    if (calm_rise_n <= dmtd_rise_n || dreq_after_calm_n < calm_rise_n)
+      fail($sformatf("calm again in cycle %0d, first Delay_Req after it in %0d", calm_rise_n,
+                     dreq_after_calm_n));
+
+    // k back at 4: fine stamps, records and the helper lock as before
+    apb_write(VP_REG_DMTD_CFG, CFG_PLAIN);
+    slow_avg_on = 1'b0;
+    first = records_seen;
+    fine_before = stamps_fine;
+    wait_fine(150_000);
+    for (k = 0; k < 12; k++) exchange(k + 1, 1'b0);
+    drain();
+    if (records_seen - first < 8)
+      fail($sformatf("%0d records after the dmtd reset", records_seen - first));
+    if (stamps_fine - fine_before < 12)
+      fail($sformatf("%0d fine stamps after k was set back", stamps_fine - fine_before));
+    if (stamp_mismatches != 0)
+      fail($sformatf("stamp phase differs from the model in %0d cycles", stamp_mismatches));
+    check_counters();
+  endtask
+
   // power-on reset: the dacs are taken at their nominal codes again
   task automatic test_rst_por();
     int          loc_frames;

@@ -516,6 +516,7 @@
       "rst_ref": test_rst_ref();
       "rst_rx": test_rst_rx();
       "rst_dmtd": test_rst_dmtd();
+      "dmtd_down": test_dmtd_down();
       "rst_por": test_rst_por();
       default: $fatal(1, "unknown test %s", test);
     endcase

@@ -34,6 +34,7 @@ module tb_single_node;
   localparam logic [31:0] SLEW = 32'h1000_1000;
   localparam logic [31:0] LOC_CLAMP = 32'hFFFF_0000;
   localparam logic [31:0] HLP_CLAMP = 32'hFFFF_0000;
+  localparam int STAMP_STEP = 65535;
 
   // The ref tag that the helper phase loop sees with ideal clocks, so the
   // helper locks with no frequency feedback. The tag counter starts two
@@ -133,7 +134,7 @@ module tb_single_node;
       .VP_MASTER_EN           (MASTER_EN),
       .VP_EXTREF_EN           (EXTREF_EN),
       .VP_DMTD_LOG2           (LOG2),
-      .VP_STAMP_STEP          (65535),
+      .VP_STAMP_STEP          (STAMP_STEP),
       .VP_RST_MAC_ADDR        (SLAVE_MAC),
       .VP_RST_CLOCK_ID        (SLAVE_ID),
       .VP_RST_PORT_NUM        (SLAVE_PORT),
@@ -1083,6 +1084,89 @@ module tb_single_node;
     dmtd_up_d2 = dmtd_up_d1;
     dmtd_up_d1 = u_top.dmtd_up;
     calm_last = u_top.rx_stamp_calm;
+  end
+
+  // the stamp phase model against the design, in the runs that turn it on
+  // before power-on
+
+  import "DPI-C" function void sn_stamp_init(
+    input int log2,
+    input int step
+  );
+  import "DPI-C" function void sn_stamp_cycle(
+    input  int smp_valid,
+    input  int rx_ok,
+    input  int rx_phase,
+    input  int rx_period,
+    input  int ref_period,
+    input  int rx_slip,
+    input  int ref_slip,
+    input  int rx_avg,
+    input  int rx_avg_valid,
+    input  int rx_avg_epoch,
+    input  int dmtd_up,
+    input  int loc_last,
+    output int fine,
+    output int calm
+  );
+
+  bit     stamp_check_on = 1'b0;
+  int     pred_fine = 0;
+  int     pred_calm = 0;
+  longint stamp_mismatches = 0;
+
+  always @(negedge clk_ref) begin
+    if (stamp_check_on) begin
+      if (int'(u_top.rx_stamp_fine) != pred_fine || int'(u_top.rx_stamp_calm) != pred_calm) begin
+        stamp_mismatches++;
+        if (stamp_mismatches <= 8)
+          fail($sformatf("stamp phase fine %0d calm %0d, the model gives %0d %0d",
+                         u_top.rx_stamp_fine, u_top.rx_stamp_calm, pred_fine, pred_calm));
+      end
+
+      // the model takes the values of this cycle
+      if (!u_top.rst_ref_n) begin
+        sn_stamp_init(LOG2, STAMP_STEP);
+        pred_fine = 0;
+        pred_calm = 0;
+      end else begin
+        sn_stamp_cycle(int'(u_top.smp_valid), int'(u_top.smp_rx_ok), int'(u_top.smp_rx_phase),
+                       int'(u_top.smp_rx_period), int'(u_top.smp_ref_period),
+                       int'(u_top.smp_rx_slip), int'(u_top.smp_ref_slip), int'(u_top.rx_avg),
+                       int'(u_top.rx_avg_valid), int'(u_top.rx_avg_epoch), int'(u_top.dmtd_up),
+                       int'(u_top.osc_loc_last), pred_fine, pred_calm);
+      end
+    end
+  end
+
+  // stamps, records and Delay_Reqs while the rx average is held invalid
+  bit     slow_avg_on = 1'b0;
+  longint fine_while_slow = 0;
+  longint fine_stamps_slow = 0;
+  longint stamps_fine = 0;
+  longint coarse_stamps_slow = 0;
+  longint dreq_wanted_down = 0;
+  longint dreq_start_n[$];
+  longint records_after_up[$];
+
+  always @(negedge clk_ref) begin
+    longint n;
+    n = ref_index($time);
+    if (stamp_check_on && u_top.rst_ref_n) begin
+      if (slow_avg_on && u_top.rx_stamp_fine) fine_while_slow++;
+      if (u_top.rx_ts_valid && !u_top.rx_ts_coarse) stamps_fine++;
+      if (slow_avg_on && u_top.rx_ts_valid) begin
+        if (u_top.rx_ts_coarse) coarse_stamps_slow++;
+        else fine_stamps_slow++;
+      end
+      if (u_top.u_ptp.dreq_start) dreq_start_n.push_back(n);
+      if (u_top.u_ptp.dreq_req && dmtd_down_n >= 0 && n >= dmtd_down_n + 2 &&
+          dmtd_rise_n < dmtd_down_n)
+        dreq_wanted_down++;
+      if (u_top.smp_valid && u_top.smp_rx_ok && !u_top.smp_rx_slip && !u_top.smp_ref_slip &&
+          u_top.dmtd_up && dmtd_release_n >= 0 && n > dmtd_release_n)
+        records_after_up.push_back(n);
+    end
   end
 
   // dac codes as the dac models received them
