@@ -35,9 +35,6 @@ void sn_stamp_cycle(int smp_valid, int rx_ok, int rx_phase, int rx_period, int r
   *calm = out.calm;
 }
 
-// calm count of the newest record, 0 to 2
-int sn_stamp_calm_count(void) { return stamp.calm_count; }
-
 #ifdef __cplusplus
 }
 #endif
