@@ -13,6 +13,7 @@ module tb_dmtd;
   int noext;
   int hyst;
   int avg_log2;
+  int loc_code;
   real jitter_ps;
   real ext_jitter_ps;
   real rx_ppm;
@@ -1422,6 +1423,47 @@ module tb_dmtd;
     wait_samples(4);
   endtask
 
+  // a ref reset clears the moved flag and the code of the record, so after it a code within
+  // the step of zero is no load and one beyond it is. The rx clock stops across the reset,
+  // because the first sample after it is a loss and would clear the flag by its record.
+  task automatic ref_reset_with_code(longint code);
+    slip_check_rx = 1'b0;
+    raw_check_rx = 1'b0;
+    rx_stop = 1'b1;
+    wait_samples(2);
+    rst_ref_raw_n = 1'b0;
+    ref_wait(8);
+    loc_last = 16'(code);
+    rst_ref_raw_n = 1'b1;
+    @(posedge rst_ref_n);
+    #1000;
+    while (!dmtd_up) ref_wait(1);
+    wait_samples(2);
+    rx_stop = 1'b0;
+    wait_samples(3);
+    raw_check_rx = 1'b1;
+    slip_check_rx = 1'b1;
+  endtask
+
+  task automatic test_stamp_reset();
+    longint codes[3];
+    longint waited;
+    codes[0] = longint'(loc_code);
+    codes[1] = stamp_step + 1;
+    codes[2] = stamp_step;
+    rx_phase_fs = 3.7e6;
+    slip_check_ref = 1'b1;
+    stamp_truth_check = 1'b1;
+    settle_rx("before the resets");
+    for (int i = 0; i < 3; i++) begin
+      ref_reset_with_code(codes[i]);
+      wait_calm(16 * longint'(n_steps), $sformatf("code %0d after a ref reset", codes[i]), waited);
+      $display("code %0d after a ref reset: calm %0d ref cycles after the rx clock returned",
+               codes[i], waited);
+      wait_samples(2);
+    end
+  endtask
+
   initial begin
     real start_time;
     if (!$value$plusargs("test=%s", test_name)) test_name = "acc";
@@ -1438,6 +1480,7 @@ module tb_dmtd;
     if (!$value$plusargs("ext_raw_tol_ps=%f", ext_raw_tol_ps)) ext_raw_tol_ps = 75.0;
     if (!$value$plusargs("ext_avg_tol_ps=%f", ext_avg_tol_ps)) ext_avg_tol_ps = 12.0;
     if (!$value$plusargs("max_ref_cycles=%d", max_ref_cycles)) max_ref_cycles = 20000000;
+    if (!$value$plusargs("loc_code=%d", loc_code)) loc_code = 32768;
 
     if (log2 == 10) sel = 1;
     else if (log2 == 14 && noext != 0) sel = 2;
@@ -1465,7 +1508,7 @@ module tb_dmtd;
     link_up = 1'b1;
     link_epoch = 8'd1;
     hlp_locked = 1'b1;
-    loc_last = 16'h8000;
+    loc_last = 16'(loc_code);
     stamp_step = longint'(156) << (14 - log2);
 
     start_time = $realtime;
@@ -1486,6 +1529,7 @@ module tb_dmtd;
       "stamp_age": test_stamp_age();
       "stamp_slip": test_stamp_slip();
       "stamp_calm": test_stamp_calm();
+      "stamp_reset": test_stamp_reset();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
 
