@@ -455,3 +455,38 @@ each row of a unit listed in ``dv/mutants/ci_units`` to a copy of the RTL and
 runs the row's catching test on it. The copy is built without coverage. Under
 ``make ci`` the other rows of a bench start after its first row, so that they
 take the objects of the unchanged files from ccache.
+
+Each row names the run that should kill it. A row that no run can kill is
+either proved equivalent by eqy (``dv/mutants/eqy/ID.eqy``) or waived with its
+reason in ``dv/mutants/waivers``. The table has 42 rows, all in units listed in
+``dv/mutants/ci_units``.
+
+=====  ====  ======================================================  ==========  ======
+Unit   Rows  Catching runs                                           Equivalent  Waived
+=====  ====  ======================================================  ==========  ======
+cal    6     ``cal/basic``, ``cal/large``                            M02         M04
+csr    3     ``csr/access``
+dmtd   8     ``dmtd/link_n10``, ``dmtd/offfreq``,
+             ``dmtd/stamp_calm_n10``, ``dmtd/stamp_reset``
+mac    7     ``mac/tx_abort``, ``mac/rx_phase``,                     M06
+             ``mac/rx_reset_first``, ``mac/rx_random_2``
+osc    4     ``osc/por``, ``osc/holdover``, ``osc/clamp``
+ptp    5     ``ptp/codec_master``, ``ptp/sync_after_reset``,
+             ``ptp/timestamp_range``
+servo  8     ``servo/acquire``, ``servo/master_align``,              M11         M03, M39
+             ``servo/master_tod_step``,
+             ``servo_smoke/acquire_plus20``,
+             ``servo_smoke/master_ext_minus20``
+tod    1     ``tod/trim``
+=====  ====  ======================================================  ==========  ======
+
+The stamp block has rows M35 to M38. Two were drawn from
+``rtl/vp_dmtd_stamp.v`` and two were chosen on the moved flag of F5: one
+drops the flag's hold between records (M37) and one sets it at reset (M38).
+A reset value of the flag shows only when the first sample after a ref reset
+carries no usable rx edge, because that sample is a loss whose record clears the
+flag. ``dmtd/stamp_reset`` therefore stops the rx clock across the reset. The
+external reference capture of the servo has rows M39 to M42. Two were drawn
+from ``rtl/vp_servo_ext.v`` and two were chosen on the step rule, so that a
+step keeps the waiting stamp (M41) or the capture that no update has taken
+(M42).
