@@ -469,7 +469,7 @@ take the objects of the unchanged files from ccache.
 
 Each row names the run that should kill it. A row that no run can kill is
 either proved equivalent by eqy (``dv/mutants/eqy/ID.eqy``) or waived with its
-reason in ``dv/mutants/waivers``. The table has 42 rows, all in units listed in
+reason in ``dv/mutants/waivers``. The table has 43 rows, all in units listed in
 ``dv/mutants/ci_units``.
 
 =====  ====  ======================================================  ==========  ======
@@ -477,8 +477,9 @@ Unit   Rows  Catching runs                                           Equivalent 
 =====  ====  ======================================================  ==========  ======
 cal    6     ``cal/basic``, ``cal/large``                            M02         M04
 csr    3     ``csr/access``
-dmtd   8     ``dmtd/link_n10``, ``dmtd/offfreq``,
-             ``dmtd/stamp_calm_n10``, ``dmtd/stamp_reset``
+dmtd   9     ``dmtd/link_n10``, ``dmtd/offfreq``,
+             ``dmtd/stamp_calm_n10``, ``dmtd/stamp_reset``,
+             ``single_node/dmtd_down``
 mac    7     ``mac/tx_abort``, ``mac/rx_phase``,                     M06
              ``mac/rx_reset_first``, ``mac/rx_random_2``
 osc    4     ``osc/por``, ``osc/holdover``, ``osc/clamp``
@@ -500,4 +501,8 @@ flag. ``dmtd/stamp_reset`` therefore stops the rx clock across the reset. The
 external reference capture of the servo has rows M39 to M42. Two were drawn
 from ``rtl/vp_servo_ext.v`` and two were chosen on the step rule, so that a
 step keeps the waiting stamp (M41) or the capture that no update has taken
-(M42).
+(M42). M43 ties the stamp block's ``dmtd_up_i`` high, which
+``single_node/rst_dmtd`` does not see because the falling rx average also
+clears the calm count. ``single_node/dmtd_down`` holds the average invalid
+with a large averaging exponent before the dmtd reset, so only ``dmtd_up_i``
+can clear the count.
