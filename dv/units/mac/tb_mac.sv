@@ -983,6 +983,83 @@ module tb_mac;
     check(frames_checked == 24, $sformatf("%0d rx frames checked", frames_checked));
   endtask
 
+  // With the rx clock four times the ref clock, a frame that ends just as the
+  // FIFO fills is followed by the end word of a short frame that finds no
+  // free entry and waits in the holding register. The frame lengths sweep
+  // across the point at which the FIFO fills.
+  bit pend_seen;
+  int pend_count = 0;
+  int credit_top = 0;
+
+  always @(posedge clk_rx) begin
+    if (dut.u_rx.pend_end_r && !pend_seen) pend_count++;
+    pend_seen <= dut.u_rx.pend_end_r;
+  end
+
+  always @(posedge clk_ref) begin
+    if (dut.credit_r == '1) credit_top++;
+  end
+
+  task automatic fast_rx();
+    rx_period = 4000.0;
+    stamp_fine = 1'b0;
+    expect_coarse = 1'b1;
+    check_stamps = 1'b0;
+    overflow_ok = 1'b1;
+    repeat (50) @(posedge clk_ref);
+  endtask
+
+  task automatic test_rx_pend_end();
+    fast_rx();
+    for (int k = 0; k < 80; k++) begin
+      queue_frame(16 + 2 * (k % 40), 1, 1, 0, -2, 1);
+      queue_frame(k % 3, 1, 1, 0, -2, 1);
+      wait_rx_idle(60);
+    end
+    drain(400);
+    check(pend_count > 0, "no end word waited for a free entry");
+    check(frames_checked == 160, $sformatf("%0d frames checked", frames_checked));
+    $display("tb_mac: %0d end words waited", pend_count);
+  endtask
+
+  // Three empty frames behind the frame that fills the FIFO: a second end
+  // word that arrives while the first waits loses its frame with no word, and
+  // the timestamps of enough lost frames take the credit count to its top.
+  // The frames sent afterwards must still pass whole.
+  task automatic test_rx_lost();
+    int lost;
+    fast_rx();
+    mark_droppable = 1'b1;
+    for (int k = 0; k < 160; k++) begin
+      queue_frame(16 + 2 * (k % 40), 1, 1, 0, -2, 1);
+      for (int j = 0; j < 3; j++) queue_frame(0, 1, 1, 0, -2, 1);
+      wait_rx_idle(60);
+    end
+    mark_droppable = 1'b0;
+    wait_rx_idle(400);
+    lost = 160 * 4 - frames_checked;
+    rx_period = 16000.0;
+    repeat (50) @(posedge clk_ref);
+    for (int k = 0; k < 10; k++) queue_frame(64 + $urandom % 100, 2, 2, 0, -2, 1);
+    drain(200);
+    check(lost > 0, "no frame lost behind a waiting end word");
+    check(credit_top > 0, "credit count never reached its top");
+    check(frames_checked == 160 * 4 - lost + 10, $sformatf(
+          "%0d frames checked after %0d losses", frames_checked, lost));
+    $display("tb_mac: %0d frames lost, %0d cycles at the credit top", lost, credit_top);
+  endtask
+
+  // frames past the 2047 octets at which the length counter saturates are
+  // still delivered in full, with the giant status
+  task automatic test_rx_long();
+    set_phase(real'($urandom % 16000) + 0.5);
+    for (int k = 0; k < 6; k++) begin
+      queue_frame(2044 + k + (k / 3) * 1900, 2, 3, k == 4, -2, 1);
+      drain(100);
+    end
+    check(frames_checked == 6 && stamps_checked == 6, "long frames and stamps");
+  endtask
+
   task automatic test_tx_all();
     byte unsigned data[$];
     int frames;
@@ -1268,6 +1345,9 @@ module tb_mac;
       "rx_rollover":    test_rx_rollover();
       "rx_overflow":    test_rx_overflow();
       "rx_pend":        test_rx_pend();
+      "rx_pend_end":    test_rx_pend_end();
+      "rx_lost":        test_rx_lost();
+      "rx_long":        test_rx_long();
       "tx_all":         test_tx_all();
       "tx_abort":       test_tx_abort();
       "link":           test_link();
