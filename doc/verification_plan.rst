@@ -272,8 +272,17 @@ missing. The annotated sources are left in ``build/coverage/annotate``.
 Exclusions are listed in ``dv/coverage/exclusions``, each with its reason and
 the text of its line, which the check finds again when the line moves. An
 exclusion whose text is not found, or whose point was hit, fails the check.
-There is one, the default arm of the state machine in ``vp_cal_median``,
-whose state register is only ever loaded with the five named states.
+There are three:
+
+- The default arm of the state machine in ``vp_cal_median``, whose state
+  register is only ever loaded with the five named states.
+- The ``else`` arm of the saturating update cycle count in ``vp_servo``. An
+  update always ends after its four multiplications and the loop stages, less
+  than 100 cycles after it starts, so the count never reaches 255.
+- The arm of the receive word packer in ``vp_mac_rx`` for a pending octet
+  with no octet taken. A pending octet is only held while the frame continues
+  or together with a carry, whose arm comes first, and the end look-ahead
+  makes lane 0 valid in every cycle of a continuing frame.
 
 Over the whole RTL 99.2% of the lines and 97.3% of the branches
 are covered, and all 269 cover points are hit, each register and counter
