@@ -1091,6 +1091,17 @@ module tb_mac;
     check(tx_sent == frames, $sformatf("%0d frame-sent events", tx_sent));
   endtask
 
+  // transmit frames past the 2047 octets at which the octet count saturates
+  task automatic test_tx_long();
+    byte unsigned data[$];
+    for (int k = 0; k < 4; k++) begin
+      random_payload(data, 2044 + k + (k / 2) * 1001);
+      tx_send(data, k, -1);
+    end
+    drain(40);
+    check(tx_checked == 4 && tx_stamps_checked == 4, "long tx frames and stamps");
+  endtask
+
   task automatic test_tx_abort();
     byte unsigned data[$];
     for (int k = 0; k < 6; k++) begin
@@ -1350,6 +1361,7 @@ module tb_mac;
       "rx_long":        test_rx_long();
       "tx_all":         test_tx_all();
       "tx_abort":       test_tx_abort();
+      "tx_long":        test_tx_long();
       "link":           test_link();
       "rx_reset":       test_rx_reset();
       "ref_reset":      test_ref_reset();
