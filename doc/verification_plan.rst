@@ -272,7 +272,7 @@ missing. The annotated sources are left in ``build/coverage/annotate``.
 Exclusions are listed in ``dv/coverage/exclusions``, each with its reason and
 the text of its line, which the check finds again when the line moves. An
 exclusion whose text is not found, or whose point was hit, fails the check.
-There are four:
+There are five:
 
 - The default arm of the state machine in ``vp_cal_median``, whose state
   register is only ever loaded with the five named states.
@@ -286,6 +286,9 @@ There are four:
 - The default arm of the calibration field writes in ``vp_ptp_rx``. They are
   written only for a TLV of ours, whose lengthField must be 22, so its words
   after the subtype are exactly the named positions 5 to 12.
+- The ``else`` arm after ``active_r`` in the frame sequencer of
+  ``vp_osc_spi``. The arms before it take ``start_r`` and ``idle``, which is
+  neither ``start_r`` nor ``active_r``, so ``active_r`` is always set there.
 
 Over the whole RTL 99.2% of the lines and 97.3% of the branches
 are covered, and all 269 cover points are hit, each register and counter
