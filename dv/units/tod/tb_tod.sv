@@ -179,6 +179,7 @@ module tb_tod;
   longint acks_seen = 0;
   longint patterns_seen = 0;
   longint pps_stamps_seen = 0;
+  longint pps_stamps_borrowed = 0;
   longint last_window = -1;
   longint max_cycles = 2000000;
   longint ext_pps_expect_cycle = -1;
@@ -457,6 +458,7 @@ module tb_tod;
         if (exp_sub < 0) begin
           exp_sub += S;
           exp_sec = mask48(exp_sec - 1);
+          pps_stamps_borrowed++;
         end
         if (ext_pps_ts != {exp_sec[47:0], exp_sub[45:0]})
           fail($sformatf("external pps stamp %0h expected %0d.%0d", ext_pps_ts, exp_sec, exp_sub));
@@ -799,6 +801,24 @@ module tb_tod;
     expect_count("external pps stamps", pps_stamps_seen, 6, 6);
   endtask
 
+  // edges seen less than 32 ns after a second starts, so that the stamp
+  // borrows from the seconds
+  task automatic test_ext_pps_borrow();
+    for (int k = 0; k < 16; k++) begin
+      do_set(600 + k, 999_999_840 + 2 * k);
+      cycles(8 + k % 4);
+      @(posedge clk);
+      #(1000 * 1ps);
+      ext_pps = 1'b1;
+      ext_pps_expect_cycle = cycle + 2;
+      cycles(10);
+      ext_pps = 1'b0;
+      cycles(10);
+    end
+    expect_count("external pps stamps", pps_stamps_seen, 16, 16);
+    expect_count("stamps borrowing a second", pps_stamps_borrowed, 1, 16);
+  endtask
+
   task automatic test_ext10(longint phase_ps);
     longint first_count;
     ext10_check = 1'b0;
@@ -942,6 +962,7 @@ module tb_tod;
       test_ext10(88700);
     end
     if (test == "ext_step" || test == "all") test_ext_step();
+    if (test == "ext_borrow" || test == "all") test_ext_pps_borrow();
     if (test == "random" || test == "all") test_random(3000);
     if (test == "reset") begin
       do_set(9, 999_999_990);
