@@ -349,7 +349,7 @@ module tb_ptp #(
   endtask
 
   function automatic int decode(int id, byte data[], int status = 0);
-    byte buffer[2048];
+    byte buffer[8192];
     foreach (data[i]) buffer[i] = data[i];
     return vpm_msg_decode(id, buffer, data.size(), status);
   endfunction
@@ -1964,6 +1964,107 @@ module tb_ptp #(
                (i == D_MALFORMED) ? malformed : 0);
   endtask
 
+  // frames at the edges of the receive rules: a PTP header cut short, a
+  // Signaling message whose messageLength ends inside a TLV header, a
+  // calibration TLV with a lengthField other than 22, and frames longer than
+  // the 4094 octets at which the word count saturates
+  task automatic test_rx_limits();
+    byte f[];
+    byte g[];
+    int len;
+    enable_role(0);
+    find_master(8'(tod_step_epoch + 1));
+
+    build(M_SYNC, 30, f, len);
+    g = new[40];
+    foreach (g[i]) g[i] = f[i];
+    drive_frame(g, 40);
+
+    begin_msg(M_SIG, 31);
+    encode(f, len);
+    f[16] = 8'd0;
+    f[17] = 8'd46;
+    drive_frame(f, len);
+
+    begin_msg(M_SIG, 32);
+    encode(f, len);
+    f[14+44+2] = 8'd0;
+    f[14+44+3] = 8'd20;
+    drive_frame(f, len);
+
+    // padding is ignored, so the long Announce is accepted
+    build(M_ANN, 33, f, len);
+    g = new[4200];
+    foreach (f[i]) g[i] = f[i];
+    drive_frame(g, 4200);
+    build(M_SYNC, 34, f, len);
+    g = new[4301];
+    foreach (f[i]) g[i] = f[i];
+    drive_frame(g, 4301, D_GIANT + 1);
+
+    // a foreign TLV of 40 octets is skipped before the calibration TLV
+    begin_msg(M_SIG, 35);
+    vpm_msg_set(ID_GEN, VPM_TLV_EPOCH, 8'h3C);
+    vpm_msg_set(ID_GEN, VPM_TLV_SLIDE, 5'd21);
+    vpm_msg_set(ID_GEN, VPM_TLV_TRIM, 77);
+    encode(f, len);
+    g = new[len + 44];
+    for (int i = 0; i < 58; i++) g[i] = f[i];
+    g[58] = 8'h80;
+    g[59] = 8'h00;
+    g[60] = 8'd0;
+    g[61] = 8'd40;
+    for (int i = 62; i < 102; i++) g[i] = byte'($urandom);
+    for (int i = 58; i < len; i++) g[i+44] = f[i];
+    g[16] = 8'(((len + 44 - 14) >> 8) & 8'hFF);
+    g[17] = 8'((len + 44 - 14) & 8'hFF);
+    drive_frame(g, len + 44);
+
+    // a messageType no role receives
+    build(M_SYNC, 36, f, len);
+    f[14] = (f[14] & 8'hF0) | 8'h2;
+    drive_frame(f, len);
+    cycles(50);
+
+    check_eq("malformed drops", drop_count[D_MALFORMED], 3);
+    check_eq("giant drops", drop_count[D_GIANT], 1);
+    check_eq("type drops", drop_count[D_TYPE], 1);
+    check_eq("accepted frames", evt_count[0], 4);
+    check_eq("tlv epoch", peer_epoch, 8'h3C);
+    check_eq("tlv slide", peer_slide, 21);
+    check_eq("tlv trim", peer_trim, 77);
+
+    // a Delay_Req whose stamp carries another step epoch, in the master role
+    if (MASTER_EN != 0) begin
+      enable_role(1);
+      send(M_DREQ, 40, TS_EARLY, 2, 0, 8'(tod_step_epoch - 1));
+      send(M_DREQ, 41, TS_EARLY, 2, 0, -1, 8'(link_epoch + 1));
+      cycles(50);
+      check_eq("epoch drops", drop_count[D_EPOCH], 2);
+    end
+  endtask
+
+  // vp_cal holds rec_ready low over three exchanges: the first record waits
+  // in the output, and the next two complete both slots before any release
+  task automatic test_rec_stall();
+    int epoch;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + 2);
+    find_master(epoch);
+    @(negedge clk);
+    rec_ready = 0;
+    for (int seq = 50; seq < 53; seq++) begin
+      exchange(seq, epoch);
+      cycles(60);
+    end
+    if (records_seen != 0) fail("record taken while rec_ready was low");
+    @(negedge clk);
+    rec_ready = 1;
+    cycles(100);
+    check_eq("records after the stall", records_seen, 3);
+    check_eq("released", evt_count[1], 3);
+  endtask
+
   // ------------------------------------------------------------------
 
   initial begin
@@ -2008,6 +2109,8 @@ module tb_ptp #(
       "sync_after_reset": test_sync_after_reset();
       "timestamp_range": test_timestamp_range();
       "fup_off_wrap": test_fup_off_wrap();
+      "rx_limits": test_rx_limits();
+      "rec_stall": test_rec_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(20);
