@@ -24,6 +24,14 @@ export HOLD_SLACK_MARGIN = 0.2
 export CORE_UTILIZATION = 35
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
+# The platform's vertical tracks at 0.42 um do not line up with the 0.48 um
+# site, so almost every placed cell had its own pin access pattern (1,380 for
+# 5,060 cells of vp_osc). Tracks at the LEF pitches line up with the sites and
+# rows and leave 81. One free site beside every cell keeps the Metal2 access of
+# neighbouring pins apart.
+export MAKE_TRACKS = $(PROJECT_DIR)/syn/tracks.tcl
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export TNS_END_PERCENT = 100
 export USE_FILL = 1
 
