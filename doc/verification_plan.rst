@@ -500,8 +500,8 @@ mac    7     ``mac/tx_abort``, ``mac/rx_phase``,                     M06
 osc    4     ``osc/por``, ``osc/holdover``, ``osc/clamp``
 ptp    5     ``ptp/codec_master``, ``ptp/sync_after_reset``,
              ``ptp/timestamp_range``
-servo  8     ``servo/acquire``, ``servo/master_align``,              M11         M03, M39
-             ``servo/master_tod_step``,
+servo  8     ``servo/acquire``, ``servo/master_align``,              M11         M03, M39,
+             ``servo/master_tod_step``,                                          M41
              ``servo_smoke/acquire_plus20``,
              ``servo_smoke/master_ext_minus20``
 tod    1     ``tod/trim``
