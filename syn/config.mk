@@ -27,8 +27,8 @@ export PLACE_DENSITY = 0.60
 # The platform's vertical tracks at 0.42 um do not line up with the 0.48 um
 # site, so almost every placed cell had its own pin access pattern (1,380 for
 # 5,060 cells of vp_osc). Tracks at the LEF pitches line up with the sites and
-# rows and leave 81. One free site beside every cell keeps the Metal2 access of
-# neighbouring pins apart.
+# rows and leave 81. Free sites between neighbouring cells keep the Metal2
+# access of their pins apart.
 export MAKE_TRACKS = $(PROJECT_DIR)/syn/tracks.tcl
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1

@@ -8,14 +8,14 @@ with fixed-point loops, so that a slave's time follows its master's. There is
 no processor: a node leaves reset and locks with no register access.
 
 ```
-                 +---------------------------- vp_top -----------------------------+
- GMII-16 rx ---->| vp_mac rx -[fifo]-> vp_mac -> vp_ptp -> vp_cal -> vp_servo -> vp_osc |--> 2 x SPI DAC
- GMII-16 tx <----| vp_mac tx <-------------------- vp_ptp             |  ^  |           |
-                 |     ^ time of day, phase                           |  |  v           |
- ext 10M, PPS -->| vp_tod <----------------------------- step --------+  |  vp_tod ----->|--> pps_o
- clk_rx, clk_ref>| vp_dmtd (helper clock) -------- per-beat samples ------+              |
- APB4 ---------->| vp_csr: registers, counters, interrupts                              |--> irq_o
-                 +---------------------------------------------------------------------+
+                  +---------------------------------- vp_top -----------------------------------+
+   GMII-16 rx --->| vp_mac rx -[async fifo]-> vp_mac -> vp_ptp -> vp_cal -> vp_servo -> vp_osc  |---> SPI DACs
+   GMII-16 tx <---| vp_mac tx <------------------------ vp_ptp                |                 |
+                  |    ^ time of day, stamp phase                             | step            |
+  ext 10M, PPS -->| vp_tod <--------------------------------------------------+                 |---> pps_o
+clk_rx, clk_ref ->| vp_dmtd (helper domain) ------------ per-beat samples --> vp_servo          |
+  APB4 ---------->| vp_csr: registers, counters, interrupts (all units)                         |---> irq_o
+                  +-----------------------------------------------------------------------------+
 ```
 
 The RTL is Verilog-2005 in eight units under `rtl/`, with shared
@@ -37,8 +37,9 @@ the design review table `doc/design_review.rst` and the verification plan
 - Master: two-step Sync and Follow_Up, Delay_Resp with a queue of two,
   Announce, and a calibration TLV in Signaling with the master epoch, the
   fixed delays, the bit slide and the frequency trim.
-- Slave: follows the first master, one Delay_Req per Sync (held back while
-  its own frequency has just been moved), an exchange
+- Slave: follows the first master, at most one Delay_Req per Sync (none
+  while the other slot waits for its Delay_Resp, and held back while its own
+  frequency has just been moved), an exchange
   assembler with two Sync slots that releases a whole t1 to t4 record or
   nothing, timeouts, master-restart detection, and 15 drop reasons each
   counted.
@@ -56,8 +57,9 @@ the design review table `doc/design_review.rst` and the verification plan
   the external 10 MHz and PPS.
 - Two SPI DAC masters with clamp and slew limit against the last code sent,
   a holdover average, and an output stage that only the power-on reset clears.
-- APB4 registers with reset values from top-level parameters, 32 saturating
-  counters, and a level interrupt.
+- APB4 registers whose reset values come from top-level parameters (all but
+  CTRL.DAC_MANUAL, CTRL.PPS_PERIOD, CTRL.SERVO_EN and the SET and STEP
+  words), 32 saturating counters, and a level interrupt.
 - Build options: `VP_MASTER_EN = 0` and `VP_EXTREF_EN = 0` give the
   slave-only build. `VP_DMTD_LOG2` sets the helper ratio (14 shipped).
 
@@ -79,7 +81,7 @@ solvers, Icarus Verilog and the OpenROAD flow.
 | `make ci` | lint, elab and the model's self-test, then the benches of `make test`, the mutant rows and the formal tasks from one pool of cores, then coverage |
 | `make model` | the Murphi models of the exchange protocol (not in CI) |
 | `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2, timing at both corners and the area per unit (not in CI) |
-| `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` (not in CI, hours; `UNITS="vp_osc vp_tod"` picks units) |
+| `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` (not in CI; half an hour to two hours a unit; `UNITS="vp_osc vp_tod"` picks units) |
 | `make netlist` | the two-node gate-level test `dv/gate/tb_gate.sv` on the netlist of `make synth` in Icarus from an unknown state, and the same test on the RTL with the output traces compared (not in CI; run `make synth` first) |
 | `make test-long` | the cold start at N = 2^14 (not in CI) |
 
@@ -98,6 +100,17 @@ vp_top get 30% of the period as maximum delay, 0.5 ns as minimum input delay
 and 0 ns as minimum output delay. Paths between clocks are timed with a
 maximum data path delay instead of being cut (see `doc/architecture.rst`,
 Timing constraints).
+
+The layout config replaces two settings of the flow's IHP SG13G2 platform.
+The platform's vertical routing tracks at 0.42 um do not line up with the
+0.48 um site, so nearly every placed cell needed its own pin access pattern,
+and pin access and detailed routing took hours even for the smallest unit.
+`syn/tracks.tcl` puts the tracks at the pitches of the technology LEF, which
+line up with the sites and rows, and placement keeps free sites between
+neighbouring cells. On vp_osc the pin access patterns fell from 1,380 to 81
+and pin access from 17 CPU minutes to 36 CPU seconds, and the first pass of
+the detailed router leaves a half to a third of the violations it left before
+(vp_cal 13,434 against 32,877).
 
 ## Measured results
 
