@@ -776,9 +776,6 @@ module tb_servo_bench #(
         (($urandom % 2) == 0 ? pps_at - 1 : pattern_at + 1 + int'($urandom % 8)) : -1;
     int edge_sub = int'((longint'(pps_acc & (N - 1)) << 20) >> LOG2);
     int tod_step_at = (tod_step_mode != 0) ? tod_step_cycle(gap, pps_at, pattern_at) : -1;
-    int f_hlp;
-    int f_loc;
-    int jitter;
 
     for (int k = 0; k < gap; k++) begin
       @(posedge clk);
@@ -816,7 +813,15 @@ module tb_servo_bench #(
       end
     end
 
-    // plant
+    take_sample(rx_on, ext_on, slip);
+  endtask
+
+  // plant and sample that end a beat
+  task automatic take_sample(input int rx_on, input int ext_on, input int slip);
+    int f_hlp;
+    int f_loc;
+    int jitter;
+
     f_hlp = (int'(hlp_last) - hlp_center) / plant_gain;
     f_loc = (int'(loc_last) - loc_center) / plant_gain;
     jitter = (noise > 0) ? urand_range(-noise, noise) : 0;
@@ -848,6 +853,96 @@ module tb_servo_bench #(
     @(posedge clk);
     smp_valid <= 1'b0;
     sw_req <= 1'b0;
+  endtask
+
+  // software step by a given amount, shown two cycles after the call
+  task automatic tod_step_by(input longint sub);
+    sw_req <= 1'b1;
+    sw_req_set <= 1'b0;
+    sw_req_time <= '0;
+    sw_req_sub <= sub;
+  endtask
+
+  // pattern of the 10 MHz edges that follow the last PPS stamp, in the time
+  // of the window
+  function automatic logic [24:0] stamp_pattern(input int edge_sub);
+    logic [93:0] edge_ts;
+    vpm_ts_add_step(ext_pps_ts, 0, tod_shift - pps_shift, edge_ts);
+    return ext_pattern(edge_ts, edge_sub);
+  endfunction
+
+  // one ext beat of 600 cycles with a PPS stamp, an all-zero pattern that
+  // matches no slot, up to two true patterns and a software step at chosen
+  // cycles (-1 leaves one out). With rewind set, the step instead moves the
+  // time back by whole 100 ns periods to within 100 ns of the last stamp's
+  // time as it will stand at the first true pattern, so that a pairing of
+  // the two would pass the gap check and keep the edge offset.
+  task automatic capture_beat(input int stamp_at, input int junk_at, input int pattern_at,
+                              input int step_at, input longint step_sub, input int rewind,
+                              input int second_at);
+    int edge_sub = int'((longint'(pps_acc & (N - 1)) << 20) >> LOG2);
+    longint period = longint'(100) << 16;
+    longint since;
+
+    for (int k = 0; k < 600; k++) begin
+      @(posedge clk);
+      smp_valid <= 1'b0;
+      ext_pps_valid <= 1'b0;
+      ext10_valid <= 1'b0;
+      sw_req <= 1'b0;
+
+      if (k == stamp_at) begin
+        logic [93:0] stamp;
+        vpm_ts_add_step(tod_prev, 0, -(longint'(48) << 16), stamp);
+        ext_pps_valid <= 1'b1;
+        ext_pps_ts <= stamp;
+        pps_shift = tod_shift_prev;
+      end
+
+      if (k == step_at) begin
+        if (rewind != 0) begin
+          since = vpm_ts_diff(tod_now(), ext_pps_ts) - (tod_shift - pps_shift) +
+              (longint'(16 * (pattern_at - step_at)) << 16);
+          tod_step_by(-(since / period) * period);
+        end else begin
+          tod_step_by(step_sub);
+        end
+      end
+
+      if (k == junk_at) begin
+        ext10_valid <= 1'b1;
+        ext10_pattern <= '0;
+      end else if (k == pattern_at || k == second_at) begin
+        ext10_valid <= 1'b1;
+        ext10_pattern <= stamp_pattern(edge_sub);
+      end
+    end
+    take_sample(0, 1, 0);
+  endtask
+
+  // a small software step of whole 100 ns periods and a fraction, which
+  // leaves the edge offset of a pairing across it usable
+  function automatic longint small_step();
+    int periods = urand_range(1, 8);
+    if (periods > 4) periods = 4 - periods;
+    return longint'(periods) * (longint'(100) << 16) + longint'(urand_range(0, 65535));
+  endfunction
+
+  // ext beats until the last updates had the ext phase error within the
+  // master threshold often enough in a row to complete a settle count
+  task automatic ext_beats_settled(input int bound);
+    int run = 0;
+    int i = 0;
+    while (run < int'(cfg_settle_count) + 4 && i < bound) begin
+      ext_beats(1, 100);
+      repeat (100) @(posedge clk);
+      if ($signed(srv_phase_err) <= int'(cfg_lock_threshold) + 24 &&
+          $signed(srv_phase_err) >= -(int'(cfg_lock_threshold) + 24))
+        run++;
+      else run = 0;
+      i++;
+    end
+    require(run >= int'(cfg_settle_count) + 4, "ext phase settled");
   endtask
 
   // master beats with the external reference present most of the time
@@ -1219,6 +1314,39 @@ module tb_servo_bench #(
         require(sw_in_capture > 100, "software steps while a capture is awaited");
         $display("software steps and sets %0d, %0d of them in EXT_SETTLE or EXT_STEP",
                  sw_applied, sw_in_capture);
+      end
+      "master_step_small": begin
+        // small software steps between a PPS stamp and its pattern, and after
+        // a capture was formed or used, in both states that wait for one
+        cfg_role_master = 1'b1;
+        cfg_extref = 1'b1;
+        ext_beats_until(10, 900, 100);
+        ext_beats_settled(400 * SLOW);
+        require(int'(srv_state) == 10, "EXT_SETTLE waiting for a capture");
+        for (int i = 0; i < 3; i++) begin
+          capture_beat(300, -1, 320, 305, small_step(), 0, -1);
+          close_window();
+          require(int'(srv_state) == 10, "no capture across a step in EXT_SETTLE");
+        end
+        capture_beat(300, -1, 310, -1, 0, 0, -1);
+        close_window();
+        require(int'(srv_state) == 11, "EXT_STEP from a capture without a step");
+
+        ext_beats(32, 100);
+        ext_beats_settled(400 * SLOW);
+        for (int i = 0; i < 3; i++) begin
+          capture_beat(300, -1, 320, 305, small_step(), 0, -1);
+          close_window();
+          capture_beat(300, -1, 310, 315, small_step(), 0, 330);
+          close_window();
+          capture_beat(300, 310, -1, -1, 0, 0, -1);
+          capture_beat(-1, -1, 200, 150, 0, 1, -1);
+          close_window();
+          require(int'(srv_state) == 11 && steps_seen == 0, "no step across a software step");
+        end
+        capture_beat(300, -1, 310, -1, 0, 0, -1);
+        ext_beats(4, 100);
+        require(steps_seen == 1 && int'(srv_state) == 5, "a step to the PPS after the waits");
       end
       "random": begin
         for (int i = 0; i < 700; i++) begin
