@@ -500,8 +500,8 @@ mac    7     ``mac/tx_abort``, ``mac/rx_phase``,                     M06
 osc    4     ``osc/por``, ``osc/holdover``, ``osc/clamp``
 ptp    5     ``ptp/codec_master``, ``ptp/sync_after_reset``,
              ``ptp/timestamp_range``
-servo  8     ``servo/acquire``, ``servo/master_align``,              M11         M03, M39,
-             ``servo/master_tod_step``,                                          M41
+servo  8     ``servo/acquire``, ``servo/master_align``,              M11         M03, M39
+             ``servo/master_tod_step``, ``servo/master_step_small``,
              ``servo_smoke/acquire_plus20``,
              ``servo_smoke/master_ext_minus20``
 tod    1     ``tod/trim``
@@ -516,7 +516,18 @@ flag. ``dmtd/stamp_reset`` therefore stops the rx clock across the reset. The
 external reference capture of the servo has rows M39 to M42. Two were drawn
 from ``rtl/vp_servo_ext.v`` and two were chosen on the step rule, so that a
 step keeps the waiting stamp (M41) or the capture that no update has taken
-(M42). M43 ties the stamp block's ``dmtd_up_i`` high, which
+(M42). ``servo/master_tod_step`` steps at random points and does not catch
+M41. By reasoning, a stamp paired across a step changes an output only when
+the step keeps the gap within the check and is close enough to whole 10 MHz
+periods for the edge offset to stay within 18 ns, and only in an update of
+EXT_SETTLE or EXT_STEP that would take a capture. ``servo/master_step_small``
+builds that case. It waits with the count complete in EXT_SETTLE and then in
+EXT_STEP, where no capture has come, and steps the time by one to four 100 ns
+periods and a fraction between a stamp and its pattern, between the two
+patterns of one stamp, or after a capture was used, with a step that brings
+the used stamp back within the gap. The model then forms no capture, and the
+mutant changes the state or raises a step request in each of the four cases
+at both N. M43 ties the stamp block's ``dmtd_up_i`` high, which
 ``single_node/rst_dmtd`` does not see because the falling rx average also
 clears the calm count. ``single_node/dmtd_down`` holds the average invalid
 with a large averaging exponent before the dmtd reset, so only ``dmtd_up_i``
