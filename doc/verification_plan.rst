@@ -275,17 +275,13 @@ missing. The annotated sources are left in ``build/coverage/annotate``.
 Exclusions are listed in ``dv/coverage/exclusions``, each with its reason and
 the text of its line, which the check finds again when the line moves. An
 exclusion whose text is not found, or whose point was hit, fails the check.
-There are five:
+There are four:
 
 - The default arm of the state machine in ``vp_cal_median``, whose state
   register is only ever loaded with the five named states.
 - The ``else`` arm of the saturating update cycle count in ``vp_servo``. An
   update always ends after its four multiplications and the loop stages, less
   than 100 cycles after it starts, so the count never reaches 255.
-- The arm of the receive word packer in ``vp_mac_rx`` for a pending octet
-  with no octet taken. A pending octet is only held while the frame continues
-  or together with a carry, whose arm comes first, and the end look-ahead
-  makes lane 0 valid in every cycle of a continuing frame.
 - The default arm of the calibration field writes in ``vp_ptp_rx``. They are
   written only for a TLV of ours, whose lengthField must be 22, so its words
   after the subtype are exactly the named positions 5 to 12.
@@ -293,14 +289,14 @@ There are five:
   ``vp_osc_spi``. The arms before it take ``start_r`` and ``idle``, which is
   neither ``start_r`` nor ``active_r``, so ``active_r`` is always set there.
 
-Over the whole RTL 99.2% of the lines and 97.3% of the branches
+Over the whole RTL 99.6% of the lines and 99.2% of the branches
 are covered, and all 269 cover points are hit, each register and counter
 bin of the covergroup counted as one (``make coverage``).
 
 =============================  ===============  ===============
 File                                     Lines         Branches
 =============================  ===============  ===============
-``rtl/lib/vp_afifo.v``            66/66 100.0%     22/22 100.0%
+``rtl/lib/vp_afifo.v``            84/84 100.0%     30/30 100.0%
 ``rtl/lib/vp_crc32_d16.v``          8/8 100.0%       0/0 100.0%
 ``rtl/lib/vp_dmtd_sampler.v``       5/5 100.0%       2/2 100.0%
 ``rtl/lib/vp_gray_sync.v``        41/41 100.0%       8/8 100.0%
@@ -308,38 +304,40 @@ File                                     Lines         Branches
 ``rtl/lib/vp_ram_dp.v``             6/6 100.0%       4/4 100.0%
 ``rtl/lib/vp_rst_sync.v``           7/7 100.0%       2/2 100.0%
 ``rtl/lib/vp_sync2.v``              7/7 100.0%       2/2 100.0%
-``rtl/vp_cal.v``                219/219 100.0%     51/51 100.0%
+``rtl/vp_cal.v``                225/225 100.0%     55/55 100.0%
 ``rtl/vp_cal_div.v``              27/27 100.0%       8/8 100.0%
 ``rtl/vp_cal_median.v``           49/49 100.0%     17/17 100.0%
 ``rtl/vp_cal_mul.v``              26/26 100.0%       8/8 100.0%
-``rtl/vp_csr.v``                390/390 100.0%   182/182 100.0%
+``rtl/vp_csr.v``                225/225 100.0%     80/80 100.0%
 ``rtl/vp_csr_count.v``              9/9 100.0%       8/8 100.0%
+``rtl/vp_csr_read.v``           165/165 100.0%   102/102 100.0%
 ``rtl/vp_dmtd.v``                 95/95 100.0%     24/24 100.0%
 ``rtl/vp_dmtd_avg.v``             39/39 100.0%     12/12 100.0%
 ``rtl/vp_dmtd_chan.v``            68/68 100.0%     22/22 100.0%
 ``rtl/vp_dmtd_pair.v``            79/79 100.0%     36/36 100.0%
+``rtl/vp_dmtd_stamp.v``           51/51 100.0%     20/20 100.0%
 ``rtl/vp_mac.v``                  38/38 100.0%       9/10 90.0%
 ``rtl/vp_mac_link.v``             45/45 100.0%     14/14 100.0%
-``rtl/vp_mac_rx.v``              216/223 96.9%      59/68 86.8%
-``rtl/vp_mac_stamp.v``          112/112 100.0%     28/28 100.0%
-``rtl/vp_mac_tx.v``             147/147 100.0%      45/46 97.8%
+``rtl/vp_mac_rx.v``             223/223 100.0%     68/68 100.0%
+``rtl/vp_mac_stamp.v``          114/114 100.0%     28/28 100.0%
+``rtl/vp_mac_tx.v``             147/147 100.0%     46/46 100.0%
 ``rtl/vp_osc.v``                  80/80 100.0%     24/24 100.0%
-``rtl/vp_osc_spi.v``              69/69 100.0%      23/24 95.8%
+``rtl/vp_osc_spi.v``              70/70 100.0%     23/23 100.0%
 ``rtl/vp_ptp.v``                    9/9 100.0%       6/6 100.0%
-``rtl/vp_ptp_master.v``          127/129 98.4%     40/40 100.0%
-``rtl/vp_ptp_rx.v``              259/261 99.2%    104/108 96.3%
-``rtl/vp_ptp_slave.v``          244/244 100.0%      82/84 97.6%
+``rtl/vp_ptp_master.v``         129/129 100.0%     40/40 100.0%
+``rtl/vp_ptp_rx.v``             260/260 100.0%   107/107 100.0%
+``rtl/vp_ptp_slave.v``          247/247 100.0%      85/86 98.8%
 ``rtl/vp_ptp_tx.v``             154/154 100.0%     24/24 100.0%
-``rtl/vp_servo.v``              179/179 100.0%      51/52 98.1%
-``rtl/vp_servo_ext.v``             97/99 98.0%      29/32 90.6%
-``rtl/vp_servo_fsm.v``           310/318 97.5%      86/90 95.6%
+``rtl/vp_servo.v``              179/179 100.0%     51/51 100.0%
+``rtl/vp_servo_ext.v``           104/105 99.0%      31/32 96.9%
+``rtl/vp_servo_fsm.v``           310/318 97.5%      87/90 96.7%
 ``rtl/vp_servo_loop.v``           23/23 100.0%      16/18 88.9%
 ``rtl/vp_servo_mult.v``           39/39 100.0%      18/20 90.0%
 ``rtl/vp_servo_step.v``            40/45 88.9%       6/6 100.0%
 ``rtl/vp_tod.v``                  61/61 100.0%     20/20 100.0%
-``rtl/vp_tod_ext.v``               51/54 94.4%      15/16 93.8%
+``rtl/vp_tod_ext.v``              76/76 100.0%     22/22 100.0%
 ``rtl/vp_tod_step.v``             81/81 100.0%     22/22 100.0%
-whole RTL                      3544/3573 99.2%  1137/1168 97.3%
+whole RTL                      3667/3681 99.6%  1195/1205 99.2%
 =============================  ===============  ===============
 
 Invariants
@@ -501,7 +499,8 @@ osc    4     ``osc/por``, ``osc/holdover``, ``osc/clamp``
 ptp    5     ``ptp/codec_master``, ``ptp/sync_after_reset``,
              ``ptp/timestamp_range``
 servo  8     ``servo/acquire``, ``servo/master_align``,              M11         M03, M39
-             ``servo/master_tod_step``, ``servo/master_step_small``,
+             ``servo/master_tod_step``,
+             ``servo/master_step_small``,
              ``servo_smoke/acquire_plus20``,
              ``servo_smoke/master_ext_minus20``
 tod    1     ``tod/trim``
