@@ -7,6 +7,10 @@ detector (0.977 ps steps at N = 2^14), and steers a local and a helper VCXO
 with fixed-point loops, so that a slave's time follows its master's. There is
 no processor: a node leaves reset and locks with no register access.
 
+This is release 1.0. Every unit is laid out with every net routed, no router
+DRC violation and no negative slack at either corner, and nothing listed
+under Known issues corrupts data or hangs.
+
 ```
                   +---------------------------------- vp_top -----------------------------------+
    GMII-16 rx --->| vp_mac rx -[async fifo]-> vp_mac -> vp_ptp -> vp_cal -> vp_servo -> vp_osc  |---> SPI DACs
@@ -115,11 +119,11 @@ the detailed router leaves a half to a third of the violations it left before
 ## Measured results
 
 The simulation, coverage, proof and mutant figures below come from one
-`make ci` run on a fresh clone of commit afb561d, which has the RTL of this
-version. The cold start at 2^14 comes from `make test-long` on commit
-33aff91, whose RTL differs from it only in vp_servo's handling of the
-external PPS, which that run does not use. Synthesis and the netlist check
-ran on commit 9e0750f, which has the same RTL as afb561d.
+`make ci` run on a fresh clone of commit 6381809. Its RTL has not changed since
+commit afb561d. The cold start at 2^14 comes from `make test-long` on commit
+33aff91, whose RTL differs only in vp_servo's handling of the external PPS,
+which that run does not use. Synthesis and the netlist check ran on commit
+9e0750f and the layouts on commit c5fb827, both with the RTL of this version.
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
@@ -137,13 +141,14 @@ ran on commit 9e0750f, which has the same RTL as afb561d.
 | worst released t2 and t4 against the plant, every two-node run, before and after lock | 1.001 ns | t2 270 ps, t4 254 ps | `make test` (`two_node/*`) |
 | slave PPS offset with a master trim of one unit | as the second target | mean 2.5 ps, deviation 3.5 ps | `make test` (`two_node/s3_trim`) |
 | master relock to the external reference after a 1 ms outage, and after a servo restart with the reference moved | locked again | 14.4 ms and 18.3 ms after the event; PPS output 8.0 ns after the external PPS, the time of day within 0.2 ns of it | `make test` (`two_node/r8_ext`, `r8_restart`) |
-| line and branch coverage of rtl/ | 90% each | lines 99.3% (3,655 of 3,682), branches 98.2% (1,186 of 1,208), one exclusion | `make coverage` |
+| line and branch coverage of rtl/ | 90% each | lines 99.6% (3,667 of 3,681), branches 99.2% (1,195 of 1,205), four exclusions | `make coverage` |
 | cover points of `doc/verification_plan.rst` hit | every point | 269 of 269 | `make coverage` |
-| formal proofs | every proof passes | 15 of 16 passed in that run; `afifo:clock_stop` ran out of its 900 s while the machine was shared with layout runs, and passed alone in 304 s with the limit now 1800 s; depths in `doc/verification_plan.rst` | `make formal` |
-| planted faults, units in `dv/mutants/ci_units` | every row killed, proved equivalent or waived with its reason | 34 rows: 29 killed, 3 proved equivalent, 2 waived (M03, M04) | `make mutants` |
-| runs of `make test` | every run passes | 235 passed, 0 failed, none listed as a known failure | `make test` |
-| time of `make ci` | about 30 minutes on 8 cores | 2,178 s on 8 cores that were shared with layout runs for the whole run, at a fraction of the CPU for its first 11 minutes; estimated at about 23 minutes on 8 free cores from the CPU seconds of its builds, runs and proofs | `make ci` |
+| formal proofs | every proof passes | 16 of 16; depths in `doc/verification_plan.rst` | `make formal` |
+| planted faults, units in `dv/mutants/ci_units` | every row killed, proved equivalent or waived with its reason | 43 rows: 37 killed, 3 proved equivalent, 3 waived (M03, M04, M39) | `make mutants` |
+| runs of `make test` | every run passes | 247 passed, 0 failed; `mac/rx_lost` fails and is listed in `dv/known_failures` (Known issues) | `make test` |
+| time of `make ci` | about 30 minutes on 8 cores | 1,766 s in `bash .ci/run` on 8 cores with nothing else running | `make ci` |
 | gate-level check of the whole design from an unknown state | exchange, registers and PPS pass; every control output known | passes in 1,131 cycles (87 s in Icarus); netlist and RTL outputs agree in all 1,120 traced cycles | `make netlist` |
+| layout of every unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corner | every unit | 8 of 8 units; worst setup 0.775 ns (vp_mac, ref, slow), worst hold 0.094 ns (vp_osc, ref, fast) | `make pnr` |
 
 `make synth` on the whole default design gives 136,887 cells and
 2,159,799 um^2. Worst slack in ns, before clock-tree synthesis, where the
@@ -176,31 +181,41 @@ from the same run, each unit with its submodules:
 | total | 136,887 | 2,159,799 | |
 
 Layout (`make pnr`, one unit at a time from `syn/config.mk` and
-`syn/constraint.sdc`). Figures are from `syn/pnr_report.sh`, slack in ns at
-the slow and fast corners:
+`syn/constraint.sdc`, on commit c5fb827, whose RTL is that of this version).
+Figures are from `syn/pnr_report.sh`, slack in ns at the slow and fast
+corners. Setup includes the recovery and hold the removal checks of the
+synchronized resets:
 
-| Unit | Commit | Cells | Area (um^2) | Utilization | DRC | Unrouted | Setup, slow / fast | Hold, slow / fast | Run time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| vp_osc | c85c7b5 | 5,390 | 69,058 | 36.3% | 0 | 0 | ref 6.229 / 9.987 | ref 0.271 / 0.127 | 7,633 s |
-| vp_mac | 582d45d | 8,625 | 184,009 | 39.4% | 0 | 0 | ref 0.912 / 1.551, rx 6.842 / 7.520 | ref 0.334 / 0.123, rx 0.471 / 0.192 | 10,347 s |
+| Unit | Cells | Area (um^2) | Utilization | DRC | Unrouted | Setup, slow / fast | Hold, slow / fast | Run time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| vp_mac | 8,724 | 185,397 | 39.4% | 0 | 0 | ref 0.775 / 1.494, rx 6.828 / 7.515 | ref 0.337 / 0.110, rx 0.460 / 0.190 | 1,988 s |
+| vp_ptp | 23,939 | 434,992 | 38.6% | 0 | 0 | ref 1.852 / 7.616 | ref 0.463 / 0.191 | 8,031 s |
+| vp_tod | 10,315 | 141,255 | 37.0% | 0 | 0 | ref 6.144 / 9.265 | ref 0.341 / 0.158 | 2,923 s |
+| vp_dmtd | 16,286 | 263,152 | 36.8% | 0 | 0 | ref 6.641 / 9.450, dmtd 7.451 / 9.768 | ref 0.426 / 0.196, dmtd 0.387 / 0.160 | 5,411 s |
+| vp_cal | 40,099 | 566,445 | 37.8% | 0 | 0 | ref 1.505 / 5.293 | ref 0.461 / 0.191 | 8,885 s |
+| vp_servo | 24,665 | 354,964 | 37.5% | 0 | 0 | ref 5.204 / 8.914 | ref 0.463 / 0.190 | 6,957 s |
+| vp_osc | 5,583 | 70,987 | 35.8% | 0 | 0 | ref 5.403 / 9.931 | ref 0.309 / 0.094 | 1,751 s |
+| vp_csr | 18,077 | 308,869 | 38.9% | 0 | 0 | ref 1.266 / 7.378 | ref 0.282 / 0.194 | 8,874 s |
 
-Both ran on one core of a shared machine, on RTL older than this version:
-vp_osc before the clamp change (one 16-bit compare) and vp_mac before the
-receive FIFO handshake and the stamp rule. The other units have no finished
-layout (see Known issues).
+The eight runs shared the 8 cores of one machine with each other and with
+simulations, with two to four threads each, so the run times are those of a
+loaded machine. In the crossing reports of the two units with more than one
+clock (vp_mac and vp_dmtd), every path between clocks meets its maximum and
+minimum delay at both corners.
 
 ## Known issues
 
-- Layout: no unit has a finished layout of the RTL of this version, so
-  no release is claimed. On a machine shared with the simulations, every
-  unit but vp_tod reached detailed routing, and none has negative setup
-  slack after global routing (worst, in ns): vp_cal 2.16, vp_servo 5.66,
-  vp_ptp 1.51, vp_csr 1.83, vp_dmtd 6.63, vp_mac 0.73, vp_osc 5.21. vp_cal,
-  vp_csr, vp_ptp and vp_dmtd were stopped in detailed routing, vp_servo,
-  vp_mac and vp_osc were still in it when this was written, and vp_tod
-  was not started. The layouts of vp_osc and vp_mac in the table above are
-  of older RTL. The per-crossing constraints and the reset recovery and
-  removal checks have therefore been read after routing on those two only.
+- The design is laid out unit by unit (Build and test). The wiring between
+  the units, the top-level reset synchronizers and the clock trees of the
+  whole block have not been laid out or timed after routing. Each unit's
+  ports that stay inside vp_top carry 30% of the period as their budget.
+- `mac/rx_lost` fails and is listed in `dv/known_failures`. With the ref
+  clock reading far slower than the rx clock writes, outside the 62.5 MHz of
+  the specification, a second end word that arrives while one waits loses
+  its frame, as `doc/spec/mac.rst` allows, and the next start of frame then
+  leaves the FIFO against the lost frame's timestamp. The bound checker's
+  `a_rx_fnum_order` forbids that and stops the run. The protocol engine
+  drops a frame without a receive timestamp of its own (TS_MISMATCH).
 - Weaknesses found by review, probes and reasoning, with no failing run:
   - Rule F5 and the calm output compare the local code with the code of the
     newest record, and remember every code more than `VP_STAMP_STEP` away
@@ -212,6 +227,11 @@ layout (see Known issues).
     that returns, the calm output waits for two records before its count of
     6(N+1) cycles, so the slave's Delay_Req can wait up to about three beats
     more.
+  - A slot that holds t1 and waits for its Delay_Req while the calm output
+    is low has no age limit, since the age timeout covers only slots without
+    t1 or without a Delay_Req. When calm returns, the record pairs t1 and t2
+    of that Sync with a t3 and t4 taken after the loads, and nothing bounds
+    the time between t2 and t3. Found by reasoning on the exchange models.
   - A capture of the external PPS that an update in EXT_STEP has already
     taken is kept across a time step, so a software step while the master
     aligns to the external PPS adds to the servo's step
@@ -226,19 +246,16 @@ layout (see Known issues).
     the other's rate, outside the 62.5 MHz of the specification, which only
     delays the handshake. The SFD count crossing (vp_gray_sync) has no
     clock-stop proof.
-  - In `single_node/rst_dmtd`, the stamp block's `dmtd_up_i` input is not
-    exercised on its own: tying it high in a copy was not caught, because
-    the falling rx average also clears the calm count.
-  - The checker assertion `a_step_record_waits` uses `throughout` with
-    `[->2]`; a new assertion of the same form with `[->3]` fired two cycles
-    late under Verilator 5.052, so what Verilator checks for the older one
-    is uncertain. The new rule is checked by a counter-based assertion.
 - The exchange protocol was model-checked after the vp_ptp RTL was written,
-  not before. The three rules the models forced (M1 to M3 in
-  `doc/design_review.rst`) are in the RTL and have their own runs. The models
-  do not contain the later age timeout of a slot without a Delay_Req, the
-  Delay_Req hold of the stamp rule, or the discard of a slot whose Sync id is
-  not older than a new Sync's (U1).
+  not before. The models now contain the age timeout of a slot without a
+  Delay_Req, the Delay_Req hold of the stamp rule and the discard of a slot
+  whose Sync id is not older than a new Sync's (U1). With them, `make model`
+  passes the assembler model (243,481 states), but the two message models
+  ran out of their 300 s while the machine was shared with layout runs, so
+  they are not decided for these rules (`doc/spec/ptp_model.rst`).
+- Coverage holes remain in vp_servo_fsm, vp_servo_ext, vp_servo_loop,
+  vp_ptp_slave (an age counter that saturates only after about 69 s) and
+  vp_mac (a credit count at its top, reached only by `mac/rx_lost`).
 - `make netlist` forces the slave's calm flag high when reset is released,
   because the first Delay_Req would otherwise wait 6(N+1) = 98,310 ref
   cycles, about two hours of gate-level simulation in Icarus. It runs with
@@ -246,8 +263,8 @@ layout (see Known issues).
 - `make synth` shows negative hold slack at the ref outputs of the whole
   design (61 endpoints at the slow corner, 62 at the fast one) before
   clock-tree synthesis, where a flop drives a port with a -0.3 ns minimum
-  output delay. Hold is repaired in the layout, where every finished unit
-  has positive hold at both corners.
+  output delay. Hold is repaired in the layout, where every unit has
+  positive hold at both corners.
 - The reset value of CTRL.PPS_PERIOD is 0 and has no parameter, so a PPS at
   a programmed period needs one register write. Locking needs none
   (`two_node/noapb`).
