@@ -183,6 +183,7 @@ import "DPI-C" function void vpm_master_resp_sent(input int id);
 
 // receive stamp phase of vp_dmtd and receive stamp of vp_mac, in vp_model_stamp_dpi.c
 import "DPI-C" function void vpm_stamp_init(input int id, input int log2);
+import "DPI-C" function void vpm_stamp_init_step(input int id, input int log2, input int step);
 import "DPI-C" function void vpm_stamp_cycle(input int id, input int smp_valid, input int rx_ok,
                                              input int rx_phase, input int rx_period,
                                              input int ref_period, input int rx_slip,

@@ -39,6 +39,11 @@ static void ts_out(vp_ts_t ts, svBitVecVal *bits)
 
 void vpm_stamp_init(int id, int log2) { vp_stamp_init(stamp_instance(id), log2); }
 
+void vpm_stamp_init_step(int id, int log2, int step)
+{
+  vp_stamp_init_step(stamp_instance(id), log2, (uint32_t)step);
+}
+
 void vpm_stamp_cycle(int id, int smp_valid, int rx_ok, int rx_phase, int rx_period,
                      int ref_period, int rx_slip, int ref_slip, int rx_avg, int rx_avg_valid,
                      int rx_avg_epoch, int dmtd_up, int loc_last, int *fine, int *sel,

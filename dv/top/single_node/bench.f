@@ -32,9 +32,9 @@ dv/model/vp_model_cal.c
 dv/model/vp_model_servo.c
 dv/model/vp_model_osc.c
 dv/model/vp_model_stamp.c
+dv/model/vp_model_stamp_dpi.c
 dv/top/single_node/sn_zlib.c
 dv/top/single_node/sn_regs.c
-dv/top/single_node/sn_stamp.c
 -CFLAGS -I../../../sw
 -CFLAGS -I../../../dv/lib
 -CFLAGS -I../../../dv/model

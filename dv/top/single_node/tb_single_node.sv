@@ -1089,29 +1089,11 @@ module tb_single_node;
   // the stamp phase model against the design, in the runs that turn it on
   // before power-on
 
-  import "DPI-C" function void sn_stamp_init(
-    input int log2,
-    input int step
-  );
-  import "DPI-C" function void sn_stamp_cycle(
-    input  int smp_valid,
-    input  int rx_ok,
-    input  int rx_phase,
-    input  int rx_period,
-    input  int ref_period,
-    input  int rx_slip,
-    input  int ref_slip,
-    input  int rx_avg,
-    input  int rx_avg_valid,
-    input  int rx_avg_epoch,
-    input  int dmtd_up,
-    input  int loc_last,
-    output int fine,
-    output int calm
-  );
-
   bit     stamp_check_on = 1'b0;
   int     pred_fine = 0;
+  int     pred_sel;
+  int     pred_phase;
+  int     pred_epoch;
   int     pred_calm = 0;
   longint stamp_mismatches = 0;
 
@@ -1126,15 +1108,16 @@ module tb_single_node;
 
       // the model takes the values of this cycle
       if (!u_top.rst_ref_n) begin
-        sn_stamp_init(LOG2, STAMP_STEP);
+        vpm_stamp_init_step(0, LOG2, STAMP_STEP);
         pred_fine = 0;
         pred_calm = 0;
       end else begin
-        sn_stamp_cycle(int'(u_top.smp_valid), int'(u_top.smp_rx_ok), int'(u_top.smp_rx_phase),
-                       int'(u_top.smp_rx_period), int'(u_top.smp_ref_period),
-                       int'(u_top.smp_rx_slip), int'(u_top.smp_ref_slip), int'(u_top.rx_avg),
-                       int'(u_top.rx_avg_valid), int'(u_top.rx_avg_epoch), int'(u_top.dmtd_up),
-                       int'(u_top.osc_loc_last), pred_fine, pred_calm);
+        vpm_stamp_cycle(0, int'(u_top.smp_valid), int'(u_top.smp_rx_ok),
+                        int'(u_top.smp_rx_phase), int'(u_top.smp_rx_period),
+                        int'(u_top.smp_ref_period), int'(u_top.smp_rx_slip),
+                        int'(u_top.smp_ref_slip), int'(u_top.rx_avg), int'(u_top.rx_avg_valid),
+                        int'(u_top.rx_avg_epoch), int'(u_top.dmtd_up), int'(u_top.osc_loc_last),
+                        pred_fine, pred_sel, pred_phase, pred_epoch, pred_calm);
       end
     end
   end
