@@ -967,12 +967,7 @@ module tb_mac;
   // frame finds the FIFO nearly full, so its end word can be the only word of
   // its frame written, carrying both sof and the overflow status.
   task automatic test_rx_pend();
-    rx_period = 4000.0;
-    stamp_fine = 1'b0;
-    expect_coarse = 1'b1;
-    check_stamps = 1'b0;
-    overflow_ok = 1'b1;
-    repeat (50) @(posedge clk_ref);
+    fast_rx();
     for (int k = 0; k < 12; k++) begin
       queue_frame(40 + 2 * k, 1, 1, 0, -2, 1);
       queue_frame(6 + k % 3, 1, 1, 0, -2, 1);

@@ -761,6 +761,15 @@ module tb_servo_bench #(
     endcase
   endfunction
 
+  // external PPS stamp of this cycle, taken like vp_tod's
+  task automatic pps_stamp();
+    logic [93:0] stamp;
+    vpm_ts_add_step(tod_prev, 0, -(longint'(48) << 16), stamp);
+    ext_pps_valid <= 1'b1;
+    ext_pps_ts <= stamp;
+    pps_shift = tod_shift_prev;
+  endtask
+
   // one beat: a gap with an optional calibration result and external PPS
   // capture, then one sample
   task automatic beat(input int cal_every, input int rx_on, input int ext_on, input int slip);
@@ -793,13 +802,7 @@ module tb_servo_bench #(
 
       // the stamp is the ref edge before the PPS edge, 64 ns before the pulse,
       // and like vp_tod's it is taken from the time two cycles before the pulse
-      if (k == pps_at) begin
-        logic [93:0] stamp;
-        vpm_ts_add_step(tod_prev, 0, -(longint'(48) << 16), stamp);
-        ext_pps_valid <= 1'b1;
-        ext_pps_ts <= stamp;
-        pps_shift = tod_shift_prev;
-      end
+      if (k == pps_at) pps_stamp();
 
       // a step since the stamp moves the edge in the time of the window
       if (k == pattern_at && pps_at >= 0) begin
@@ -891,13 +894,7 @@ module tb_servo_bench #(
       ext10_valid <= 1'b0;
       sw_req <= 1'b0;
 
-      if (k == stamp_at) begin
-        logic [93:0] stamp;
-        vpm_ts_add_step(tod_prev, 0, -(longint'(48) << 16), stamp);
-        ext_pps_valid <= 1'b1;
-        ext_pps_ts <= stamp;
-        pps_shift = tod_shift_prev;
-      end
+      if (k == stamp_at) pps_stamp();
 
       if (k == step_at) begin
         if (rewind != 0) begin

@@ -789,16 +789,21 @@ module tb_tod;
     do_set(400, 999_999_000);
     for (int k = 0; k < 6; k++) begin
       cycles(30 + k);
-      @(posedge clk);
-      #(1000 * 1ps + k * 2000 * 1ps);
-      ext_pps = 1'b1;
-      // first flop samples at the next edge, the level is seen a cycle later
-      ext_pps_expect_cycle = cycle + 2;
-      cycles(10);
-      ext_pps = 1'b0;
-      cycles(10);
+      ext_pps_pulse(1000 + k * 2000);
     end
     expect_count("external pps stamps", pps_stamps_seen, 6, 6);
+  endtask
+
+  // external PPS pulse of ten cycles, rising delay_ps after a clock edge
+  task automatic ext_pps_pulse(input int delay_ps);
+    @(posedge clk);
+    #(delay_ps * 1ps);
+    ext_pps = 1'b1;
+    // first flop samples at the next edge, the level is seen a cycle later
+    ext_pps_expect_cycle = cycle + 2;
+    cycles(10);
+    ext_pps = 1'b0;
+    cycles(10);
   endtask
 
   // edges seen less than 32 ns after a second starts, so that the stamp
@@ -807,13 +812,7 @@ module tb_tod;
     for (int k = 0; k < 16; k++) begin
       do_set(600 + k, 999_999_840 + 2 * k);
       cycles(8 + k % 4);
-      @(posedge clk);
-      #(1000 * 1ps);
-      ext_pps = 1'b1;
-      ext_pps_expect_cycle = cycle + 2;
-      cycles(10);
-      ext_pps = 1'b0;
-      cycles(10);
+      ext_pps_pulse(1000);
     end
     expect_count("external pps stamps", pps_stamps_seen, 16, 16);
     expect_count("stamps borrowing a second", pps_stamps_borrowed, 1, 16);
