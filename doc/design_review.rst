@@ -53,7 +53,7 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - high
      - A residue of 7.99 ns rounds up in the step while the phase loop corrects the other way, ending 16 ns off with lock declared.
      - The phase loop closes first and the step comes only from an exchange taken after it settles.
-     - ``servo_smoke/acquire_plus20``, ``servo_smoke/acquire_minus20``; ``two_node/r6_7800`` to ``r6_8200`` fail (known issue)
+     - ``servo_smoke/acquire_plus20``, ``servo_smoke/acquire_minus20``, ``two_node/r6_7800`` to ``r6_8200``
    * - R7 aliasing at 2^14
      - high
      - The helper 20 ppm off at N = 2^14 never pulls in modulo N and can lock at half scale.
@@ -88,7 +88,7 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - high
      - A master trim of one unit for one second leaves 6.33 ns that whole-cycle steps can never remove.
      - The TLV carries the master trim and the slave adds it. Steps carry a sub-cycle part taken from t1 and t3 modulo 16 ns.
-     - ``tod/trim``, ``servo_smoke/subcycle_step``; ``two_node/s3_trim`` fails (known issue)
+     - ``tod/trim``, ``servo_smoke/subcycle_step``, ``two_node/s3_trim``
    * - S4 ref reset during a frame
      - high
      - A ref reset returns the SPI mode to its default in mid-frame and the DAC takes a shifted word.
