@@ -227,14 +227,16 @@ released in step with the ref clock), and only that reset clears it. A ref
 reset restarts the step and link epochs, so without the offset the first
 master epoch after it would usually repeat the last one before it, and a slave
 could pair a t1 from before the reset with a t4 from after it. The engine
-keeps the master epoch that was in force three cycles before the ref reset was
-asserted. When the reset is released, the offset is set so that the master
-epoch is the kept one plus one, and every later step or link-up advances it as
-usual. The kept copy lags by three cycles so that it is never written from
-values sampled while the reset arrives. A frame chosen in those cycles is cut
-by the reset, because the transmit MAC is reset with the engine. A ref reset
-that begins within three cycles of the end of a power-on reset leaves the
-offset at zero.
+keeps the master epoch that was in force two cycles before the cycle in which
+the ref reset is asserted (one cycle before it when the assertion falls within
+the setup time of the next edge). When the reset is released, the offset is
+set so that the master epoch is the kept one plus one, and every later step or
+link-up advances it as usual. The kept copy is written until the reset has
+passed a two-stage synchronizer and is taken from a delay line one stage
+longer, so it is never written from values sampled while the reset arrives.
+A frame chosen between that cycle and the reset is cut by the reset, because
+the transmit MAC is reset with the engine. A ref reset that begins within
+three cycles of the end of a power-on reset leaves the offset at zero.
 
 Sync is sent at its interval with the twoStepFlag. When its transmit stamp
 arrives (tag Sync), the Follow_Up becomes eligible with t1 and t1's epoch.
