@@ -178,12 +178,12 @@ The stamp is computed in units of 2^-16 ns as follows.
 
 A fine stamp is within 1 ns of the true value, the bound of the stamp
 phase, plus one average step (16 ns / 2^(LOG2 + 4)) for the truncation of
-phi. A frequency trim of the time of day adds at most four times the trim per
-cycle, because L is taken up to four cycles after R. Both bounds, this one
-and the coarse one below, also take in the deviation of the rx clock from its
-nominal period over the three rx cycles from E to the counter change (about
-0.06 ns with 10 ps rms jitter), because the stamp places the change at
-exactly E + 48 ns.
+phi. A frequency trim of the time of day adds mag / 16 ns times the trim per
+cycle, at most 6.5 times, because the stamp is formed back from L over mag.
+Both bounds, this one and the coarse one below, also take in the deviation of
+the rx clock from its nominal period over the three rx cycles from E to the
+counter change (about 0.06 ns with 10 ps rms jitter), because the stamp places
+the change at exactly E + 48 ns.
 
 ``rx_ts_coarse_o`` is high, and the phase term is left out, when
 ``dmtd_stamp_fine_i`` is low or ``dmtd_stamp_epoch_i`` differs from
