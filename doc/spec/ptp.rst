@@ -179,8 +179,9 @@ counted in octets of the frame without FCS.
                    Signaling in a slave, Delay_Req in a master
 6   MALFORMED      messageLength is below the type's length (44, Delay_Resp 54,
                    Announce 64, Signaling 44), or above the frame length minus 14,
-                   or the nanoseconds of the timestamp at offset 34 are 10^9 or
-                   more, or the TLV chain of a Signaling message is broken (below)
+                   or the nanoseconds of the timestamp at offset 34 of a message
+                   other than Signaling are 10^9 or more, or the TLV chain of a
+                   Signaling message is broken (below)
 7   TS_MISMATCH    the frame has no rx timestamp
 8   SOURCE         the source port identity is not the one the role expects
                    (Master and Slave), or a Delay_Resp's requestingPortIdentity is
