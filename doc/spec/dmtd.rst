@@ -280,7 +280,8 @@ not averaged. The dmtd domain sees ``link_up_i``, ``link_epoch_i``,
 within one ref cycle plus 5 dmtd cycles of a change. A link flap shorter than that still changes
 the epoch, so it still clears. The average and its valid flag cross with the
 next per-beat sample, with the link epoch of the block, which is
-``rx_avg_epoch_o``.
+``rx_avg_epoch_o``. An average completed by an edge that a ref edge pairs when
+it is declared crosses with the sample of the next ref edge.
 
 On the ref side the outputs are registered one ref cycle after the
 ``smp_valid_o`` pulse that carried them, and gated so that no stale average is
