@@ -126,9 +126,9 @@ fires per cycle, and the next one is the previous one plus P. A due instant
 still pending when a whole second fires is dropped.
 
 A step or set never fires a due instant. After one, the period sequence stops
-and the next due instant is the first whole second that the running time
-reaches, so the sequence restarts from there. A pulse in progress keeps its
-width. After reset the first due instant is second 1.
+and the next due instant is the first whole second after the new time, so the
+sequence restarts from there. A pulse in progress keeps its width. After reset
+the first due instant is second 1.
 
 External PPS capture
 ~~~~~~~~~~~~~~~~~~~~
