@@ -120,10 +120,12 @@ A due instant fires in the first cycle c whose time T(c), fraction
 included, is at or past it. Two nodes whose times agree to within a fraction
 of a cycle therefore fire in corresponding cycles. In that cycle
 ``tod_pps_evt_o`` pulses and ``pps_o`` rises, and ``pps_o`` stays high for
-``cfg_pps_width_i`` cycles (none when it is 0). A due instant that fires while
-``pps_o`` is still high restarts the width count. At most one due instant
-fires per cycle, and the next one is the previous one plus P. A due instant
-still pending when a whole second fires is dropped.
+``cfg_pps_width_i`` cycles (none when it is 0). The width is sampled in cycle
+c - 1, and a later change of ``cfg_pps_width_i`` does not alter a pulse in
+progress. A due instant that fires while ``pps_o`` is still high restarts the
+width count. At most one due instant fires per cycle, and the next one is the
+previous one plus P. A due instant still pending when a whole second fires is
+dropped.
 
 A step or set never fires a due instant. After one, the period sequence stops
 and the next due instant is the first whole second after the new time, so the
