@@ -44,8 +44,10 @@ update runs is not seen by them.
 
 The four products of an update (helper proportional and integral, main
 proportional and integral) share one sequential multiplier in that order. The
-schedule changes timing only, never values. A loop that does not run in an
-update leaves its integrator and the DAC alone.
+schedule changes timing only, never values. Each product reads its gain
+register when it is formed, so a gain written while an update runs can apply
+to it. A loop that does not run in an update leaves its integrator and the DAC
+alone.
 
 Loop arithmetic
 ~~~~~~~~~~~~~~~
