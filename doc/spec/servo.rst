@@ -255,7 +255,10 @@ EXT_SETTLE      Ext phase loop on the 4 ns phase. Once SETTLE.count consecutive
                 updates had ``|e| <= LOCK.threshold``, the first usable PPS
                 capture gives the slot ``q`` below, sets ``ext_sp = q * N/4``
                 and ``ext_pos = q * N/4 + wrap(smp_ext_phase, LOG2 - 2)``, and
-                the machine goes to EXT_STEP.
+                the machine goes to EXT_STEP. The capture is taken by the
+                first update after it, with or without ``smp_ext_ok``, with
+                the ``smp_ext_phase`` of the newest sample that had
+                ``smp_ext_ok``.
 EXT_STEP        Ext phase loop on ``ext_pos``. Once ``ext_sp`` has reached N/2
                 and SETTLE.count consecutive updates after that had ``|e| <=
                 LOCK.threshold``, the first usable PPS capture with ``q`` = 2
