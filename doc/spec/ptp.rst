@@ -179,8 +179,9 @@ counted in octets of the frame without FCS.
                    Signaling in a slave, Delay_Req in a master
 6   MALFORMED      messageLength is below the type's length (44, Delay_Resp 54,
                    Announce 64, Signaling 44), or above the frame length minus 14,
-                   or the nanoseconds of the timestamp at offset 34 are 10^9 or
-                   more, or the TLV chain of a Signaling message is broken (below)
+                   or the nanoseconds of the timestamp at offset 34 of a message
+                   other than Signaling are 10^9 or more, or the TLV chain of a
+                   Signaling message is broken (below)
 7   TS_MISMATCH    the frame has no rx timestamp
 8   SOURCE         the source port identity is not the one the role expects
                    (Master and Slave), or a Delay_Resp's requestingPortIdentity is
@@ -227,14 +228,16 @@ released in step with the ref clock), and only that reset clears it. A ref
 reset restarts the step and link epochs, so without the offset the first
 master epoch after it would usually repeat the last one before it, and a slave
 could pair a t1 from before the reset with a t4 from after it. The engine
-keeps the master epoch that was in force three cycles before the ref reset was
-asserted. When the reset is released, the offset is set so that the master
-epoch is the kept one plus one, and every later step or link-up advances it as
-usual. The kept copy lags by three cycles so that it is never written from
-values sampled while the reset arrives. A frame chosen in those cycles is cut
-by the reset, because the transmit MAC is reset with the engine. A ref reset
-that begins within three cycles of the end of a power-on reset leaves the
-offset at zero.
+keeps the master epoch that was in force two cycles before the cycle in which
+the ref reset is asserted (one cycle before it when the assertion falls within
+the setup time of the next edge). When the reset is released, the offset is
+set so that the master epoch is the kept one plus one, and every later step or
+link-up advances it as usual. The kept copy is written until the reset has
+passed a two-stage synchronizer and is taken from a delay line one stage
+longer, so it is never written from values sampled while the reset arrives.
+A frame chosen between that cycle and the reset is cut by the reset, because
+the transmit MAC is reset with the engine. A ref reset that begins within
+three cycles of the end of a power-on reset leaves the offset at zero.
 
 Sync is sent at its interval with the twoStepFlag. When its transmit stamp
 arrives (tag Sync), the Follow_Up becomes eligible with t1 and t1's epoch.
