@@ -121,9 +121,9 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - ``ptp/stamp_order``
    * - M4 held Delay_Req over the id space
      - low
-     - Found by model checking with the discard of U1 taken out of the assembler model, then worked through against the age timeout. A slot that has t1 and whose Delay_Req is held while ``dmtd_calm_i`` is low never ages out, and every later Sync gets no Delay_Req and ages out. With the Follow_Up timeout on, the slot can still stay until the Sync ids come round to it.
-     - None needed. The discard of U1 frees the slot when a Sync is not newer than its seq (counterexample 4 of the exchange protocol models).
-     - none yet, counterexample 4 is not in a bench
+     - Found by model checking with the discard of U1 taken out of the assembler model, then worked through against the age timeout. A slot that has t1 and whose Delay_Req is held while ``dmtd_calm_i`` is low is not freed by the age timeout, and every later Sync gets no Delay_Req and ages out. With the Follow_Up timeout on, the slot could stay until the Sync ids come round to it. The Delay_Req wait limit of W1 discards it after 3N cycles, long before, and the slot that can still stay that long is the one of U1, with t4 and no t1.
+     - None needed. The discard of U1 frees the slot when a Sync is not newer than its seq (counterexample 4 of the exchange protocol models, built on a slot with t4 and no t1).
+     - ``ptp_slave/held_slot_wrap``
    * - R11 stale phase in fine stamps
      - high
      - A slave at N = 2^10 with k = 4 runs 20 ppm from its master before the frequency pull. The receive stamp takes its capture edge and phase from the block average, which is one to two blocks (up to 10 ns of phase) old. After the phase crosses the wrap the average still reads 15 ns, the falling capture and C = 112 ns are used while the counter change was caught a cycle earlier, and the stamp is 16 ns off and marked fine. A record 16 ns off reached the servo before lock (16 ns at 2^10, 14.9 ns at 2^14), and the master's t4 of such a slave's Delay_Req fails the same way.

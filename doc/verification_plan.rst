@@ -36,7 +36,8 @@ Bench                              What it checks                               
                                    while the rx clock is stopped
 ``dv/units/ptp``,                  codec of every message, every drop reason, line rate,    C model codec and assembler,
 ``dv/units/ptp_slave``             Delay_Resp queue, assembler rules, writers, timeouts,    tshark on a pcap
-                                   the Delay_Req wait limit
+                                   the Delay_Req wait limit, the counterexamples of the
+                                   exchange protocol models
 ``dv/units/tod``                   trim, steps, set, PPS, external capture, 10 MHz window   bench model written from the spec
 ``dv/units/cal``                   delay and offset arithmetic, median and outliers,        C model calibration
                                    ratio divider, setpoint
@@ -59,6 +60,16 @@ Bench                              What it checks                               
 ``dv/top/two_node_slave_only``     end to end on the slave-only build                       plant truth
 ``dv/top/two_node_n14``            cold start at 2^14 (``make test-long``)                  plant truth
 =================================  =======================================================  ==================================
+
+The four counterexamples of the exchange protocol models (Exchange protocol
+models, Counterexamples) are the runs ``ptp/epoch_reset``,
+``ptp/release_wrap``, ``ptp/stamp_order`` and ``ptp_slave/held_slot_wrap``.
+The last one keeps the slot of Sync 0 with t4 and no t1 while Syncs 1 to
+0x8000 go by one at a time, each exchange discarded for a coarse t4. After
+every Sync and every Delay_Resp it compares the discards of the design with
+those of the C model, and it ends with the record of a second Sync 0. It
+simulates 3.4 million cycles, in 35 s without coverage and 52 s with it, the
+longest run of the two benches.
 
 Targets
 -------

@@ -153,12 +153,18 @@ Rules the models decided
    stamp arrives within eight cycles of its SFD while the frame keeps the
    transmitter busy for about 29 cycles. The assembler model runs with the
    stamp ahead of the Delay_Req choice.
-#. A slot whose Delay_Req is held while ``dmtd_calm_i`` is low and that
-   already has t1 did not age out before the rule below, and the Syncs that
-   follow get no Delay_Req. Without the discard of a slot whose id a new Sync has come round
-   to, such a slot stays until the ids come round to it, and the Follow_Up of
-   the new Sync with that id matches both slots (counterexample 4). The
-   models run with the discard.
+#. A slot can outlive half the id space. With the Follow_Up timeout off, a
+   slot with t4 and no t1 never completes and never ages out, and a later
+   exchange that is discarded without a release frees only its own slot.
+   Without the discard of a slot whose id a new Sync has come round to, such
+   a slot stays until the ids come round to it, and the Follow_Up of the new
+   Sync with that id matches both slots (counterexample 4). The models run
+   with the discard. The probe without it stops at a slot whose Delay_Req is
+   still wanted, because the models reach the Delay_Req wait limit at a cycle
+   of their choosing. The design discards such a slot at the wait limit of
+   3N ref cycles, at most 49,152, while 0x8000 Sync frames of at least 29
+   words take over 950,000 cycles, so counterexample 4 holds a slot with t4
+   and no t1 instead.
 #. A slot that has t1 and whose Delay_Req is held while ``dmtd_calm_i`` is
    low needs an age limit of its own. Without one, its record pairs t2 with a
    t3 taken any time later, after loads of the local DAC (design review W1).
@@ -220,7 +226,7 @@ Rule probes
 ``run.sh probes`` takes one rule out of a copy of a model and passes only
 when the copy fails with the named check. The first three probes give
 counterexamples 1 to 3 below, and the probe without the discard of a slot
-whose id has come round gives counterexample 4.
+whose id has come round takes out the rule of counterexample 4.
 
 ======================  ====================================  ==========================================  ========
 Probe                   Rule taken out                        Check that fails                            States
@@ -295,11 +301,16 @@ include.
      - With the Delay_Req choice ahead of the stamp, the old stamp becomes t3
        of the new Delay_Req.
    * - 4
-     - Slave role with ``cfg_fup_timeout_i`` below the Sync interval. Accept
-       Sync 0 and its Follow_Up while ``dmtd_calm_i`` is low, and keep it low.
-       Send Syncs 1 to 0xFFFF and then Sync 0 again, each with its Follow_Up,
-       and let each of them age out without a Delay_Req.
-     - Sync 0x8000 discards the slot of the first Sync 0 (``ptp_evt_o[2]``),
-       and the last Follow_Up completes only the slot of the second Sync 0.
+     - Slave role with ``cfg_fup_timeout_i`` and ``cfg_dresp_timeout_i`` at
+       zero. Run Sync 0xFFFF and then Sync 0, each with its Delay_Req and
+       Delay_Resp, the first with a coarse t4, and then send the Follow_Up of
+       Sync 0xFFFF, so that only the slot of Sync 0 is left, in slot 1, with
+       t4 and no t1. Run Syncs 1 to 0x8000 in turn, each with its Follow_Up
+       and a Delay_Resp with a coarse t4, then Sync 0xFFFF in the same way
+       and a whole exchange of Sync 0.
+     - Each coarse exchange discards only its own slot. Syncs 1 to 0x7FFF
+       leave the slot of the first Sync 0 alone, and Sync 0x8000 discards it
+       (``ptp_evt_o[2]`` with the Sync's result). The exchange of the second
+       Sync 0 is released with its own t1 and t4.
      - Without the discard, the first Sync 0 keeps its slot, both slots hold
        id 0, and the last Follow_Up matches both.

@@ -2145,6 +2145,87 @@ module tb_ptp #(
     check_eq("released", evt_count[1], 3);
   endtask
 
+  // Follow_Up timeout off: the slot of Sync 0 keeps t4 and no t1 while Syncs 1
+  // to 0x8000 go by, each exchange lost to a coarse t4, which frees only its
+  // own slot. Sync 0x8000 is the first that is not newer than 0 and must
+  // discard it, or the Follow_Up of the next Sync 0 matches both slots.
+  task automatic test_held_slot_wrap();
+    int epoch;
+    tx_frame_t dreq;
+    bit [93:0] t1;
+    bit [93:0] t4;
+    bit [93:0] stale_t4;
+    int dut_before;
+    int model_before;
+    int want;
+    enable_role(0);
+    epoch = 8'(tod_step_epoch + link_epoch);
+    cfg_fup_timeout = 0;
+    cfg_dresp_timeout = 0;
+    find_master(epoch);
+
+    // Sync 0xFFFF fills slot 0 and waits for its Follow_Up, so that Sync 0
+    // is held in slot 1
+    send_sync(16'hFFFF);
+    wait_tx(T_DREQ, dreq, 200, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch, 1);
+    exchange_without_t1(16'h0000, epoch, stale_t4);
+    send_fup(16'hFFFF, tod_plus(-(900 << 16)), epoch);
+    cycles(4);
+    check_eq("discards with the slot of Sync 0 held", evt_count[2], 1);
+
+    for (int seq = 1; seq <= 16'h8000; seq++) begin
+      // the sync commit, checked once its follow_up is in
+      dut_before = evt_count[2];
+      model_before = model_discard_steps;
+      want = (seq == 16'h8000) ? 1 : 0;
+      send_sync(seq);
+      send_fup(seq, tod_plus(-(900 << 16)), epoch);
+      if (evt_count[2] - dut_before != want || model_discard_steps - model_before != want)
+        fail($sformatf("Sync 0x%04h: %0d discards, model %0d, want %0d", seq,
+                       evt_count[2] - dut_before, model_discard_steps - model_before, want));
+
+      // the coarse delay_resp frees the slot of this sync alone
+      dut_before = evt_count[2];
+      model_before = model_discard_steps;
+      wait_tx(T_DREQ, dreq, 200, 0, tx_found);
+      if (!tx_found) return;
+      void'(decode(ID_PEER, dreq.data));
+      send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), tod_now(), epoch, 1);
+      cycles(4);
+      if (evt_count[2] - dut_before != 1 || model_discard_steps - model_before != 1)
+        fail($sformatf("exchange of Sync 0x%04h: %0d discards, model %0d, want 1", seq,
+                       evt_count[2] - dut_before, model_discard_steps - model_before));
+    end
+    check_eq("discards up to Sync 0x8000", evt_count[2], 16'h8002);
+
+    // Sync 0xFFFF is newer than 0x8000, and Sync 0 comes round again
+    exchange(16'hFFFF, epoch, 0, 1);
+    cycles(100);
+    send_sync(16'h0000);
+    wait_tx(T_DREQ, dreq, 200, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    t1 = tod_plus(-(800 << 16));
+    send_fup(16'h0000, t1, epoch);
+    cycles(10);
+    t4 = tod_plus('h0456);
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), t4, epoch);
+    cycles(100);
+    check_eq("released", evt_count[1], 1);
+    check_eq("record seq", rec_seq, 16'h0000);
+    if (rec_t1[93:16] != t1[93:16] || rec_t4[93:16] != t4[93:16])
+      fail($sformatf("record t1 %h t4 %h, the exchange sent %h and %h", rec_t1, rec_t4, t1, t4));
+    if (rec_t4[93:16] == stale_t4[93:16]) fail("record completed with the t4 of the first Sync 0");
+    check_eq("discards", evt_count[2], 16'h8003);
+    check_eq("model discards", model_discard_steps, 16'h8003);
+    check_eq("coarse discards", evt_count[7], 16'h8002);
+    check_eq("sequence drops", drop_count[D_SEQUENCE], 0);
+    check_eq("duplicate drops", drop_count[D_DUPLICATE], 0);
+    $display("held_slot_wrap: %0d discards (model %0d), %0d coarse, %0d released (model %0d)",
+             evt_count[2], model_discard_steps, evt_count[7], evt_count[1], model_released);
+  endtask
+
   // ------------------------------------------------------------------
 
   initial begin
@@ -2192,6 +2273,7 @@ module tb_ptp #(
       "fup_off_wrap": test_fup_off_wrap();
       "rx_limits": test_rx_limits();
       "rec_stall": test_rec_stall();
+      "held_slot_wrap": test_held_slot_wrap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(20);
