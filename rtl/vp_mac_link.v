@@ -35,6 +35,7 @@ module vp_mac_link (
 
   // ref side
   wire [           1:0] level_gray_sync;
+  reg  [           1:0] level_view_r;
   wire                  level_high;
   wire                  alive_sync;
   reg                   alive_prev_r;
@@ -93,7 +94,19 @@ module vp_mac_link (
       .data_o (alive_sync)
   );
 
-  assign level_high = level_gray_sync[1] ^ level_gray_sync[0];
+  // An rx reset clears both bits of the count at once, so a capture can see
+  // a level that was never there. The extra stage puts the count one cycle
+  // behind the FIFO ready flag, which the same reset clears and which holds
+  // the link down by then.
+  always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
+    if (!rst_ref_n_i) begin
+      level_view_r <= 2'd0;
+    end else begin
+      level_view_r <= level_gray_sync;
+    end
+  end
+
+  assign level_high = level_view_r[1] ^ level_view_r[0];
 
   // rx clock activity monitor
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
@@ -114,8 +127,8 @@ module vp_mac_link (
   assign link_cond = level_high && rx_alive && rx_active_i;
 
   // the bit slide register changes only with a rise of the sync level, which
-  // reaches this side through the level synchronizer at least two cycles
-  // later, so it is stable whenever the link comes up.
+  // reaches this side through the level synchronizer and its extra stage at
+  // least three cycles later, so it is stable whenever the link comes up.
   always @(posedge clk_ref_i or negedge rst_ref_n_i) begin
     if (!rst_ref_n_i) begin
       link_up_r  <= 1'b0;

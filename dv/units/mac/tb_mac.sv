@@ -115,6 +115,27 @@ module tb_mac;
       .rst_n_o(rst_rx_n)
   );
 
+  // Routing delays in ps from the rx-side flops of the link level count and
+  // of the FIFO write ready flag to their ref-side synchronizers
+  // (+level_delay0, +level_delay1, +ready_delay). Only the rx_reset_skew test
+  // forces the synchronizer inputs to these delayed copies.
+  int level_delay[2] = '{0, 0};
+  int ready_delay = 0;
+  logic [1:0] level_late;
+  logic ready_late;
+
+  always @(dut.u_link.level_gray_r[0]) begin
+    level_late[0] <= #(level_delay[0]) dut.u_link.level_gray_r[0];
+  end
+
+  always @(dut.u_link.level_gray_r[1]) begin
+    level_late[1] <= #(level_delay[1]) dut.u_link.level_gray_r[1];
+  end
+
+  always @(dut.u_fifo.wr_ready_r) begin
+    ready_late <= #(ready_delay) dut.u_fifo.wr_ready_r;
+  end
+
   // time of day model, 2^-16 ns above SEC_BASE seconds
   longint tod_rel = 0;
   longint tod_set_value = 0;
@@ -1184,6 +1205,106 @@ module tb_mac;
     check(frames_checked == 10, "frames after the link tests");
   endtask
 
+  // The level count stands at 11 after one rise and one fall of sync, and an
+  // rx reset takes both of its bits to 0 at once. The reset is asserted at
+  // every 50 ps step of a ref cycle, with the routing delays of the plusargs.
+  // The link must stay down, with no event and the same epoch and bit slide,
+  // until sync rises again, and that rise must reach link_up_o by the fifth
+  // ref edge after the rx side records it.
+  bit link_quiet = 1'b0;
+  int quiet_offset = 0;
+  int quiet_hits = 0;
+  int quiet_last = -1;
+
+  always @(posedge clk_ref) begin
+    if (link_quiet && (link_up || mac_evt[1] || mac_evt[2]) && quiet_last != quiet_offset) begin
+      $error("link up %0d, events %b during the rx reset at offset %0d ps", link_up, mac_evt[2:1],
+             quiet_offset);
+      errors++;
+      quiet_hits++;
+      quiet_last = quiet_offset;
+    end
+  end
+
+  task automatic test_rx_reset_skew();
+    localparam int STEP_PS = 50;
+    localparam int OFFSETS = 16000 / STEP_PS;
+    logic [7:0] epoch;
+    logic [4:0] slide;
+    logic [4:0] new_slide;
+    int rises;
+    int falls;
+    int edges;
+    int edges_max;
+    int waited;
+    bit same;
+    string what;
+    edges_max = 0;
+    $display("tb_mac: level bits %0d and %0d ps, ready flag %0d ps", level_delay[0],
+             level_delay[1], ready_delay);
+    level_late = dut.u_link.level_gray_r;
+    ready_late = dut.u_fifo.wr_ready_r;
+    force dut.u_link.u_level_sync.data_i = level_late;
+    force dut.u_fifo.u_rd_ready_sync.data_i = ready_late;
+    for (int k = 0; k < OFFSETS; k++) begin
+      pcs_rx_sync = 1'b0;
+      wait_link(1'b0, 20);
+      repeat (10) @(posedge clk_ref);
+      check(dut.u_link.level_gray_r == 2'b11 && dut.rd_active,
+            "level count not at 11 with the FIFO active");
+      epoch = link_epoch;
+      slide = link_bitslide;
+      rises = link_rises;
+      falls = link_falls;
+
+      quiet_offset = k * STEP_PS;
+      link_quiet = 1'b1;
+      @(posedge clk_ref);
+      #(k * STEP_PS);
+      rst_rx_raw_n = 1'b0;
+      repeat (8) @(posedge clk_ref);
+      rst_rx_raw_n = 1'b1;
+      waited = 0;
+      while (!dut.rd_active && waited < 200) begin
+        @(posedge clk_ref);
+        waited++;
+      end
+      check(dut.rd_active, "FIFO not active again after the rx reset");
+      repeat (5) @(posedge clk_ref);
+      link_quiet = 1'b0;
+      what = $sformatf("offset %0d ps", k * STEP_PS);
+      same = link_epoch == epoch && link_bitslide == slide;
+      check(same, $sformatf("%s: epoch %0d, bit slide %0d", what, link_epoch, link_bitslide));
+      check(link_rises == rises && link_falls == falls, $sformatf(
+            "%s: %0d rises, %0d falls", what, link_rises - rises, link_falls - falls));
+
+      // the real relock
+      new_slide = 5'(1 + k % 31);
+      @(negedge clk_rx);
+      pcs_rx_bitslide = new_slide;
+      pcs_rx_sync = 1'b1;
+      @(dut.u_link.level_gray_r);
+      edges = 0;
+      while (!link_up && edges < 10) begin
+        @(posedge clk_ref);
+        #1;
+        edges++;
+      end
+      if (edges > edges_max) edges_max = edges;
+      check(link_up && edges <= 5, $sformatf("%s: link up after %0d ref edges", what, edges));
+      @(posedge clk_ref);
+      #1;
+      same = link_epoch == epoch + 8'd1 && link_bitslide == new_slide;
+      check(same && link_rises == rises + 1, $sformatf(
+            "%s: relock epoch %0d, bit slide %0d", what, link_epoch, link_bitslide));
+    end
+    release dut.u_link.u_level_sync.data_i;
+    release dut.u_fifo.u_rd_ready_sync.data_i;
+    $display("tb_mac: %0d of %0d offsets gave a link event during the rx reset", quiet_hits,
+             OFFSETS);
+    $display("tb_mac: relock seen at most %0d ref edges after the recorded rise", edges_max);
+  endtask
+
   task automatic test_rx_reset();
     int cut_start;
     set_phase(9000.0);
@@ -1361,6 +1482,9 @@ module tb_mac;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "rx_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("level_delay0=%d", level_delay[0]));
+    void'($value$plusargs("level_delay1=%d", level_delay[1]));
+    void'($value$plusargs("ready_delay=%d", ready_delay));
     void'($urandom(seed));
     $display("tb_mac: test %s seed %0d", test_name, seed);
     bring_up();
@@ -1380,6 +1504,7 @@ module tb_mac;
       "tx_long":        test_tx_long();
       "link":           test_link();
       "rx_reset":       test_rx_reset();
+      "rx_reset_skew":  test_rx_reset_skew();
       "ref_reset":      test_ref_reset();
       "rx_reset_first": test_rx_reset_first();
       "ref_rx_stop":    test_ref_rx_stop();
