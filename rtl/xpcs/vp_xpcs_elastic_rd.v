@@ -210,8 +210,8 @@ module vp_xpcs_elastic_rd #(
       .up_o        (up)
   );
 
-  // Pops stop in the cycle the peer flag falls, before a pointer view taken
-  // during the peer's reset can be used.
+  // Pops and the level thresholds stop in the cycle the peer flag falls,
+  // before a pointer view taken during the peer's reset can be used.
   assign up_next = ready && peer_ready;
   assign avail = peer_bin_r - bin_r;
 
@@ -227,9 +227,9 @@ module vp_xpcs_elastic_rd #(
       level_low_r    <= 1'b0;
       level_centre_r <= 1'b0;
     end else begin
-      level_high_r   <= up && level > HIGH;
-      level_low_r    <= up && level < LOW;
-      level_centre_r <= up && level >= CENTRE;
+      level_high_r   <= up && up_next && level > HIGH;
+      level_low_r    <= up && up_next && level < LOW;
+      level_centre_r <= up && up_next && level >= CENTRE;
     end
   end
 
