@@ -206,6 +206,12 @@ held to half a period, which keeps the skew between them below one source
 period, so a capture sees the old or the new count. The bits of the SFD count
 are held to 2 ns, which keeps the 3.3 ns margin of the capture choice (see
 the Receive timestamp section of the Ethernet MAC) above the flop setup time.
+A reset of the source side can move any of these counts by several steps at
+once, and a capture can then see a value the count never held. Each of them
+therefore passes at least one register after its synchronizer, while the
+receive FIFO's ready flag of the side being reset, which the same reset
+clears, has one period at most. The flag has then made the FIFO inactive on
+the receiving side before a capture taken during the reset is used.
 A holding register is read two or more receiving cycles after the request or
 count that names it has crossed, so one period of skew against that request
 leaves a period spare. This covers vp_hold_xfer, the latched bit slide, the

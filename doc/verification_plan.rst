@@ -33,7 +33,8 @@ Bench                              What it checks                               
 =================================  =======================================================  ==================================
 ``dv/units/mac``                   framing, FCS, end status, FIFO limits, both-edge         zlib, the bench's timing model
                                    timestamps across the phase, link, resets, a ref reset
-                                   while the rx clock is stopped
+                                   while the rx clock is stopped, an rx reset against the
+                                   link level at 50 ps steps with routing delays modelled
 ``dv/units/ptp``,                  codec of every message, every drop reason, line rate,    C model codec and assembler,
 ``dv/units/ptp_slave``             Delay_Resp queue, assembler rules, writers, timeouts,    tshark on a pcap
                                    the Delay_Req wait limit

@@ -230,6 +230,17 @@ increments and ``link_bitslide_o`` takes the latched bit slide, and
 falls. A sync drop of any length down to one rx cycle gives a link-down and a
 link-up with a new epoch.
 
+The recorded level crosses to the ref side as a two-bit Gray count of its
+changes, which passes one register after its synchronizer. While the rx clock
+is alive and the FIFO is active, a recorded change reaches ``link_up_o`` at the
+fourth rising ref edge after it, or at the fifth when the change comes too
+close to the first of those edges to be captured there. An rx reset clears the
+count and the FIFO's rx-side ready flag together and can move the count by two
+steps at once, so a capture in between can read a level that was never
+recorded. The extra register delays that reading until the FIFO is inactive
+on the ref side (Architecture, Timing constraints), so an rx reset never makes
+the link rise.
+
 Transmit
 ~~~~~~~~
 

@@ -210,7 +210,8 @@ word offered or a read in the first cycle after a reset finds the side not up.
 
 Decisions that could act on a pointer caught in the middle of a peer reset use
 the ready flags directly: the write side's ``wr_accept_o`` and the read side's
-pops stop in the cycle the synchronized peer flag falls.
+pops stop in the cycle the synchronized peer flag falls, and the read side's
+level thresholds count as not met from the next cycle on.
 
 Pipeline
 --------
