@@ -73,6 +73,10 @@ module vp_ptp_tx (
   localparam integer BODY_BITS = 8 * (VP_LEN_SIGNALING - VP_HDR_LEN);
   localparam integer WORD_W = 6;
 
+  // the tlv ids and delays of Signaling, the quality words of Announce, the
+  // correction and requester of Delay_Resp, or the t1 fraction of Follow_Up
+  localparam integer DETAIL_W = 144;
+
   // index of the last word of each frame
   localparam integer LAST_SYNC = (VP_ETH_HDR_LEN + VP_LEN_SYNC) / 2 - 1;
   localparam integer LAST_DELAY_REQ = (VP_ETH_HDR_LEN + VP_LEN_DELAY_REQ) / 2 - 1;
@@ -128,8 +132,15 @@ module vp_ptp_tx (
   reg [15:0] seq_r;
   reg [47:0] snap_sec_r;
   reg [29:0] snap_ns_r;
-  reg [7:0] sig_epoch_r;
+  reg [7:0] epoch_r;
+  reg coarse_r;
   reg [4:0] sig_slide_r;
+  reg [47:0] mac_r;
+  reg [7:0] domain_r;
+  reg [63:0] clock_id_r;
+  reg [15:0] port_num_r;
+  reg [7:0] log_interval_r;
+  reg [DETAIL_W-1:0] detail_r;
   reg [WORD_W-1:0] word_r;
   reg [WORD_W-1:0] last_word_r;
 
@@ -137,38 +148,69 @@ module vp_ptp_tx (
   reg [15:0] pick_seq;
   reg [2:0] pick_tag;
   reg [WORD_W-1:0] pick_last;
+  reg [47:0] pick_sec;
+  reg [29:0] pick_ns;
+  reg [7:0] pick_epoch;
+  reg pick_coarse;
+  reg [7:0] pick_log;
+  reg [DETAIL_W-1:0] pick_detail;
 
+  // Every field that is not constant is taken in the pick cycle. The frame
+  // leaves word by word afterwards, and a configuration write or a disable
+  // during it would otherwise mix two settings in one field.
   always @(*) begin
+    pick_sec = tod_sec_i;
+    pick_ns = tod_ns_i;
+    pick_epoch = master_epoch_i;
+    pick_coarse = 1'b0;
+    pick_detail = {DETAIL_W{1'b0}};
     if (pick_fu) begin
-      pick_msg  = VP_MSG_FOLLOW_UP;
-      pick_seq  = fu_seq_i;
-      pick_tag  = VP_TXTAG_FOLLOW_UP;
+      pick_msg = VP_MSG_FOLLOW_UP;
+      pick_seq = fu_seq_i;
+      pick_tag = VP_TXTAG_FOLLOW_UP;
       pick_last = LAST_FOLLOW_UP[WORD_W-1:0];
+      pick_log = cfg_log_sync_i;
+      pick_sec = fu_sec_i;
+      pick_ns = fu_ns_i;
+      pick_epoch = fu_epoch_i;
+      pick_detail = {{(DETAIL_W - 16) {1'b0}}, fu_frac_i};
     end else if (pick_dresp) begin
-      pick_msg  = VP_MSG_DELAY_RESP;
-      pick_seq  = dresp_seq_i;
-      pick_tag  = VP_TXTAG_DELAY_RESP;
+      pick_msg = VP_MSG_DELAY_RESP;
+      pick_seq = dresp_seq_i;
+      pick_tag = VP_TXTAG_DELAY_RESP;
       pick_last = LAST_DELAY_RESP[WORD_W-1:0];
+      pick_log = cfg_log_delay_i;
+      pick_sec = dresp_sec_i;
+      pick_ns = dresp_ns_i;
+      pick_epoch = dresp_epoch_i;
+      pick_coarse = dresp_coarse_i;
+      pick_detail = {dresp_cf_i, dresp_port_i};
     end else if (pick_sync) begin
       pick_msg  = VP_MSG_SYNC;
       pick_seq  = sync_seq_r;
       pick_tag  = VP_TXTAG_SYNC;
       pick_last = LAST_SYNC[WORD_W-1:0];
+      pick_log  = cfg_log_sync_i;
     end else if (pick_sig) begin
-      pick_msg  = VP_MSG_SIGNALING;
-      pick_seq  = sig_seq_r;
-      pick_tag  = VP_TXTAG_SIGNALING;
+      pick_msg = VP_MSG_SIGNALING;
+      pick_seq = sig_seq_r;
+      pick_tag = VP_TXTAG_SIGNALING;
       pick_last = LAST_SIGNALING[WORD_W-1:0];
+      pick_log = cfg_log_signal_i;
+      pick_detail = {cfg_tlv_org_i, cfg_tlv_subtype_i, cfg_dtx_i, cfg_drx_i, cfg_trim_i};
     end else if (pick_ann) begin
-      pick_msg  = VP_MSG_ANNOUNCE;
-      pick_seq  = ann_seq_r;
-      pick_tag  = VP_TXTAG_ANNOUNCE;
+      pick_msg = VP_MSG_ANNOUNCE;
+      pick_seq = ann_seq_r;
+      pick_tag = VP_TXTAG_ANNOUNCE;
       pick_last = LAST_ANNOUNCE[WORD_W-1:0];
+      pick_log = cfg_log_announce_i;
+      pick_detail = {{(DETAIL_W - 64) {1'b0}}, cfg_quality_i, cfg_quality2_i};
     end else begin
       pick_msg  = VP_MSG_DELAY_REQ;
       pick_seq  = dreq_seq_r;
       pick_tag  = VP_TXTAG_DELAY_REQ;
       pick_last = LAST_DELAY_REQ[WORD_W-1:0];
+      pick_log  = LOG_INTERVAL_NONE;
     end
   end
 
@@ -178,17 +220,31 @@ module vp_ptp_tx (
       seq_r <= 16'd0;
       snap_sec_r <= 48'd0;
       snap_ns_r <= 30'd0;
-      sig_epoch_r <= 8'd0;
+      epoch_r <= 8'd0;
+      coarse_r <= 1'b0;
       sig_slide_r <= 5'd0;
+      mac_r <= 48'd0;
+      domain_r <= 8'd0;
+      clock_id_r <= 64'd0;
+      port_num_r <= 16'd0;
+      log_interval_r <= LOG_INTERVAL_NONE;
+      detail_r <= {DETAIL_W{1'b0}};
       last_word_r <= LAST_DELAY_REQ[WORD_W-1:0];
       tx_tag_o <= VP_TXTAG_DELAY_REQ;
     end else if (pick) begin
       msg_r <= pick_msg;
       seq_r <= pick_seq;
-      snap_sec_r <= tod_sec_i;
-      snap_ns_r <= tod_ns_i;
-      sig_epoch_r <= master_epoch_i;
+      snap_sec_r <= pick_sec;
+      snap_ns_r <= pick_ns;
+      epoch_r <= pick_epoch;
+      coarse_r <= pick_coarse;
       sig_slide_r <= link_bitslide_i;
+      mac_r <= cfg_mac_addr_i;
+      domain_r <= cfg_domain_i;
+      clock_id_r <= cfg_clock_id_i;
+      port_num_r <= cfg_port_num_i;
+      log_interval_r <= pick_log;
+      detail_r <= pick_detail;
       last_word_r <= pick_last;
       tx_tag_o <= pick_tag;
     end
@@ -200,9 +256,20 @@ module vp_ptp_tx (
   assign sig_start_o  = pick_sig;
   assign ann_start_o  = pick_ann;
 
+  // views of the detail word
+  wire [15:0] fu_frac = detail_r[15:0];
+  wire [63:0] dresp_cf = detail_r[DETAIL_W-1-:64];
+  wire [79:0] dresp_port = detail_r[79:0];
+  wire [31:0] quality = detail_r[63:32];
+  wire [31:0] quality2 = detail_r[31:0];
+  wire [23:0] tlv_org = detail_r[DETAIL_W-1-:24];
+  wire [23:0] tlv_subtype = detail_r[DETAIL_W-25-:24];
+  wire [31:0] dtx = detail_r[95:64];
+  wire [31:0] drx = detail_r[63:32];
+  wire [31:0] trim = detail_r[31:0];
+
   // header fields per message
   reg [7:0] control;
-  reg [7:0] log_interval;
   reg [15:0] msg_len;
   reg [15:0] flags;
   reg [63:0] correction;
@@ -213,7 +280,6 @@ module vp_ptp_tx (
 
   always @(*) begin
     control = CONTROL_OTHER;
-    log_interval = cfg_log_signal_i;
     msg_len = VP_LEN_SIGNALING[15:0];
     flags = 16'd0;
     correction = 64'd0;
@@ -222,51 +288,46 @@ module vp_ptp_tx (
     case (msg_r)
       VP_MSG_SYNC: begin
         control = CONTROL_SYNC;
-        log_interval = cfg_log_sync_i;
         msg_len = VP_LEN_SYNC[15:0];
         flags = VP_FLAG_TWO_STEP;
         body[BODY_BITS-1-:80] = {snap_sec_r, 2'b00, snap_ns_r};
       end
       VP_MSG_DELAY_REQ: begin
         control = CONTROL_DELAY_REQ;
-        log_interval = LOG_INTERVAL_NONE;
         msg_len = VP_LEN_DELAY_REQ[15:0];
         body[BODY_BITS-1-:80] = {snap_sec_r, 2'b00, snap_ns_r};
       end
       VP_MSG_FOLLOW_UP: begin
         control = CONTROL_FOLLOW_UP;
-        log_interval = cfg_log_sync_i;
         msg_len = VP_LEN_FOLLOW_UP[15:0];
-        correction = {48'd0, fu_frac_i};
-        type_specific = {fu_epoch_i, 24'd0};
-        body[BODY_BITS-1-:80] = {fu_sec_i, 2'b00, fu_ns_i};
+        correction = {48'd0, fu_frac};
+        type_specific = {epoch_r, 24'd0};
+        body[BODY_BITS-1-:80] = {snap_sec_r, 2'b00, snap_ns_r};
       end
       VP_MSG_DELAY_RESP: begin
         control = CONTROL_DELAY_RESP;
-        log_interval = cfg_log_delay_i;
         msg_len = VP_LEN_DELAY_RESP[15:0];
-        correction = dresp_cf_i;
-        type_specific = {dresp_epoch_i, 7'd0, dresp_coarse_i, 16'd0};
-        body[BODY_BITS-1-:160] = {dresp_sec_i, 2'b00, dresp_ns_i, dresp_port_i};
+        correction = dresp_cf;
+        type_specific = {epoch_r, 7'd0, coarse_r, 16'd0};
+        body[BODY_BITS-1-:160] = {snap_sec_r, 2'b00, snap_ns_r, dresp_port};
       end
       VP_MSG_ANNOUNCE: begin
-        log_interval = cfg_log_announce_i;
         msg_len = VP_LEN_ANNOUNCE[15:0];
         body[BODY_BITS-1-:240] = {
           snap_sec_r,
           2'b00,
           snap_ns_r,
           8'd0,
-          cfg_quality2_i[31:24],
+          quality2[31:24],
           8'd0,
-          cfg_quality_i[23:16],
-          cfg_quality_i[7:0],
-          cfg_quality_i[15:8],
-          cfg_quality2_i[15:0],
-          cfg_quality_i[31:24],
-          cfg_clock_id_i,
+          quality[23:16],
+          quality[7:0],
+          quality[15:8],
+          quality2[15:0],
+          quality[31:24],
+          clock_id_r,
           16'd0,
-          cfg_quality2_i[23:16]
+          quality2[23:16]
         };
       end
       default: begin
@@ -274,16 +335,16 @@ module vp_ptp_tx (
           target_all,
           VP_TLV_ORG_EXT,
           VP_TLV_LENGTH_FIELD,
-          cfg_tlv_org_i,
-          cfg_tlv_subtype_i,
-          sig_epoch_r,
+          tlv_org,
+          tlv_subtype,
+          epoch_r,
           8'd0,
           3'd0,
           sig_slide_r,
           8'd0,
-          cfg_dtx_i,
-          cfg_drx_i,
-          cfg_trim_i
+          dtx,
+          drx,
+          trim
         };
       end
     endcase
@@ -291,22 +352,22 @@ module vp_ptp_tx (
 
   wire [FRAME_BITS-1:0] frame = {
     VP_PTP_MCAST,
-    cfg_mac_addr_i,
+    mac_r,
     VP_ETHERTYPE_PTP,
     4'd0,
     msg_r,
     VP_PTP_VERSION_BYTE,
     msg_len,
-    cfg_domain_i,
+    domain_r,
     8'd0,
     flags,
     correction,
     type_specific,
-    cfg_clock_id_i,
-    cfg_port_num_i,
+    clock_id_r,
+    port_num_r,
     seq_r,
     control,
-    log_interval,
+    log_interval_r,
     body
   };
 

@@ -273,7 +273,42 @@ module vp_ptp_master_checker (
 
 endmodule
 
+// builder: the fields of a frame hold from its pick cycle to its last word
+module vp_ptp_tx_checker #(
+    parameter int FRAME_BITS = 672
+) (
+    input logic                  clk_ref_i,
+    input logic                  rst_ref_n_i,
+    input logic                  busy_r,
+    input logic [FRAME_BITS-1:0] frame,
+    input logic                  tx_valid_o,
+    input logic                  tx_eof_o,
+    input logic                  tx_ready_i
+);
+
+  default clocking cb @(posedge clk_ref_i);
+  endclocking
+  default disable iff (!rst_ref_n_i);
+
+  a_frame_hold :
+  assert property (busy_r && !(tx_valid_o && tx_ready_i && tx_eof_o) |=> $stable(frame))
+  else $error("frame field changed while the frame is sent");
+
+endmodule
+
 bind vp_ptp vp_ptp_checker u_ptp_checker (.*);
+
+bind vp_ptp_tx vp_ptp_tx_checker #(
+    .FRAME_BITS(FRAME_BITS)
+) u_tx_checker (
+    .clk_ref_i  (clk_ref_i),
+    .rst_ref_n_i(rst_ref_n_i),
+    .busy_r     (busy_r),
+    .frame      (frame),
+    .tx_valid_o (tx_valid_o),
+    .tx_eof_o   (tx_eof_o),
+    .tx_ready_i (tx_ready_i)
+);
 
 bind vp_ptp_slave vp_ptp_slave_checker u_slave_checker (
     .clk_ref_i    (clk_ref_i),

@@ -2146,6 +2146,462 @@ module tb_ptp #(
   endtask
 
   // ------------------------------------------------------------------
+  // configuration of a message taken in the cycle it is chosen
+
+  typedef struct {
+    logic        enable;
+    logic [4:0]  starts;
+    logic [47:0] mac;
+    logic [63:0] clock_id;
+    logic [15:0] port;
+    logic [7:0]  domain;
+    logic [7:0]  log_sync;
+    logic [7:0]  log_announce;
+    logic [7:0]  log_delay;
+    logic [7:0]  log_signal;
+    logic [31:0] quality;
+    logic [31:0] quality2;
+    logic [23:0] tlv_org;
+    logic [23:0] tlv_sub;
+    logic [31:0] dtx;
+    logic [31:0] drx;
+    logic [31:0] trim;
+  } cfg_set_t;
+
+  // bits of cfg_set_t.starts
+  localparam int S_ANN = 0, S_SIG = 1, S_SYNC = 2, S_DREQ = 3, S_FUP = 4;
+
+  function automatic cfg_set_t cfg_now();
+    cfg_set_t c;
+    c.enable = cfg_enable;
+    c.starts = {dut.fu_start, dut.dreq_start, dut.sync_start, dut.sig_start, dut.ann_start};
+    c.mac = cfg_mac_addr;
+    c.clock_id = cfg_clock_id;
+    c.port = cfg_port_num;
+    c.domain = cfg_domain;
+    c.log_sync = cfg_log_sync;
+    c.log_announce = cfg_log_announce;
+    c.log_delay = cfg_log_delay;
+    c.log_signal = cfg_log_signal;
+    c.quality = cfg_quality;
+    c.quality2 = cfg_quality2;
+    c.tlv_org = cfg_tlv_org;
+    c.tlv_sub = cfg_tlv_subtype;
+    c.dtx = cfg_dtx;
+    c.drx = cfg_drx;
+    c.trim = cfg_trim;
+    return c;
+  endfunction
+
+  task automatic cfg_apply(cfg_set_t c);
+    cfg_mac_addr = c.mac;
+    cfg_clock_id = c.clock_id;
+    cfg_port_num = c.port;
+    cfg_domain = c.domain;
+    cfg_log_sync = c.log_sync;
+    cfg_log_announce = c.log_announce;
+    cfg_log_delay = c.log_delay;
+    cfg_log_signal = c.log_signal;
+    cfg_quality = c.quality;
+    cfg_quality2 = c.quality2;
+    cfg_tlv_org = c.tlv_org;
+    cfg_tlv_subtype = c.tlv_sub;
+    cfg_dtx = c.dtx;
+    cfg_drx = c.drx;
+    cfg_trim = c.trim;
+  endtask
+
+  // every octet changed: the identity and log intervals, and with all set
+  // the quality words, TLV ids and delays too
+  function automatic cfg_set_t cfg_flip(cfg_set_t c, bit all);
+    cfg_set_t n = c;
+    n.mac = c.mac ^ {6{8'h5A}};
+    n.clock_id = c.clock_id ^ {8{8'h5A}};
+    n.port = c.port ^ {2{8'h5A}};
+    n.domain = c.domain ^ 8'h5A;
+    n.log_sync = c.log_sync ^ 8'h5A;
+    n.log_announce = c.log_announce ^ 8'h5A;
+    n.log_delay = c.log_delay ^ 8'h5A;
+    n.log_signal = c.log_signal ^ 8'h5A;
+    if (all) begin
+      n.quality = c.quality ^ {4{8'h5A}};
+      n.quality2 = c.quality2 ^ {4{8'h5A}};
+      n.tlv_org = c.tlv_org ^ {3{8'h5A}};
+      n.tlv_sub = c.tlv_sub ^ {3{8'h5A}};
+      n.dtx = c.dtx ^ {4{8'h5A}};
+      n.drx = c.drx ^ {4{8'h5A}};
+      n.trim = c.trim ^ {4{8'h5A}};
+    end
+    return n;
+  endfunction
+
+  // inputs of the cycle before each accepted sof word, the pick cycle while
+  // tx_ready stays high
+  cfg_set_t cfg_before;
+  cfg_set_t cfg_at_pick[longint];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_valid && tx_ready && tx_sof) cfg_at_pick[cyc] = cfg_before;
+    cfg_before = cfg_now();
+  end
+
+  function automatic logic [63:0] octets_be(byte data[], int first, int count);
+    logic [63:0] value = '0;
+    for (int i = 0; i < count; i++) value = {value[55:0], data[first+i]};
+    return value;
+  endfunction
+
+  task automatic fail_capped(string msg);
+    if (errors < 40) fail(msg);
+    else errors++;
+  endtask
+
+  task automatic check_whole(string what, tx_frame_t t, logic [63:0] got, logic [63:0] old_value,
+                             logic [63:0] new_value, logic [63:0] at_pick);
+    if (got != old_value && got != new_value)
+      fail_capped($sformatf("%s of tag %0d, sof at %0d: 0x%0h is neither the old 0x%0h nor the new 0x%0h",
+                            what, t.tag, t.cycle, got, old_value, new_value));
+    else if (got != at_pick)
+      fail_capped($sformatf("%s of tag %0d, sof at %0d: 0x%0h, but 0x%0h in its pick cycle", what,
+                            t.tag, t.cycle, got, at_pick));
+  endtask
+
+  // every configuration field of a sent frame against the inputs of its pick
+  // cycle, at the offsets of Protocol engine, Frames sent
+  task automatic check_frame_config(tx_frame_t t, cfg_set_t old_cfg, cfg_set_t new_cfg);
+    cfg_set_t p;
+    int len;
+    int start;
+    if (!cfg_at_pick.exists(t.cycle)) begin
+      fail($sformatf("no pick cycle recorded for the frame with sof at %0d", t.cycle));
+      return;
+    end
+    p = cfg_at_pick[t.cycle];
+    case (t.tag)
+      T_SYNC: begin
+        len   = 44;
+        start = S_SYNC;
+      end
+      T_DREQ: begin
+        len   = 44;
+        start = S_DREQ;
+      end
+      T_FUP: begin
+        len   = 44;
+        start = S_FUP;
+      end
+      T_DRESP: begin
+        len   = 54;
+        start = -1;
+      end
+      T_ANN: begin
+        len   = 64;
+        start = S_ANN;
+      end
+      default: begin
+        len   = 70;
+        start = S_SIG;
+      end
+    endcase
+    if (t.data.size() != 14 + len) begin
+      fail($sformatf("tag %0d frame length %0d", t.tag, t.data.size()));
+      return;
+    end
+    if (!p.enable) fail_capped($sformatf("tag %0d chosen at %0d while disabled", t.tag, t.cycle - 1));
+    if (p.starts != ((start < 0) ? 5'd0 : 5'(1 << start)))
+      fail_capped($sformatf("tag %0d: start outputs %b in the cycle before its sof", t.tag, p.starts));
+
+    check_whole("source MAC", t, octets_be(t.data, 6, 6), old_cfg.mac, new_cfg.mac, p.mac);
+    check_whole("domainNumber", t, octets_be(t.data, 18, 1), old_cfg.domain, new_cfg.domain,
+                p.domain);
+    check_whole("clockIdentity", t, octets_be(t.data, 34, 8), old_cfg.clock_id, new_cfg.clock_id,
+                p.clock_id);
+    check_whole("portNumber", t, octets_be(t.data, 42, 2), old_cfg.port, new_cfg.port, p.port);
+    case (t.tag)
+      T_SYNC, T_FUP:
+      check_whole("logMessageInterval", t, octets_be(t.data, 47, 1), old_cfg.log_sync,
+                  new_cfg.log_sync, p.log_sync);
+      T_DREQ: check_eq("Delay_Req logMessageInterval", octets_be(t.data, 47, 1), 8'h7F);
+      T_DRESP:
+      check_whole("logMessageInterval", t, octets_be(t.data, 47, 1), old_cfg.log_delay,
+                  new_cfg.log_delay, p.log_delay);
+      T_ANN:
+      check_whole("logMessageInterval", t, octets_be(t.data, 47, 1), old_cfg.log_announce,
+                  new_cfg.log_announce, p.log_announce);
+      default:
+      check_whole("logMessageInterval", t, octets_be(t.data, 47, 1), old_cfg.log_signal,
+                  new_cfg.log_signal, p.log_signal);
+    endcase
+
+    if (t.tag == T_ANN) begin
+      check_whole("quality", t, {t.data[66], t.data[61], t.data[63], t.data[62]}, old_cfg.quality,
+                  new_cfg.quality, p.quality);
+      check_whole("quality2", t, {t.data[59], t.data[77], t.data[64], t.data[65]},
+                  old_cfg.quality2, new_cfg.quality2, p.quality2);
+      check_whole("grandmasterIdentity", t, octets_be(t.data, 67, 8), old_cfg.clock_id,
+                  new_cfg.clock_id, p.clock_id);
+      check_eq("Announce octets 58, 60, 75 and 76", {t.data[58], t.data[60], t.data[75], t.data[76]},
+               0);
+    end
+    if (t.tag == T_SIG) begin
+      check_eq("tlvType and lengthField", octets_be(t.data, 58, 4), 64'h0003_0016);
+      check_whole("organizationId", t, octets_be(t.data, 62, 3), old_cfg.tlv_org, new_cfg.tlv_org,
+                  p.tlv_org);
+      check_whole("organizationSubType", t, octets_be(t.data, 65, 3), old_cfg.tlv_sub,
+                  new_cfg.tlv_sub, p.tlv_sub);
+      check_whole("transmit delay", t, octets_be(t.data, 72, 4), old_cfg.dtx, new_cfg.dtx, p.dtx);
+      check_whole("receive delay", t, octets_be(t.data, 76, 4), old_cfg.drx, new_cfg.drx, p.drx);
+      check_whole("frequency trim", t, octets_be(t.data, 80, 4), old_cfg.trim, new_cfg.trim,
+                  p.trim);
+    end
+
+    // the far end takes it with the domain and TLV ids of the pick cycle
+    vpm_codec_config(ID_PEER, peer_mac, p.domain, 1, !dut_is_master(), peer_clock_id, peer_port,
+                     p.tlv_org, p.tlv_sub);
+    begin
+      int verdict = decode(ID_PEER, t.data);
+      if (verdict != ACCEPT)
+        fail_capped($sformatf("tag %0d, sof at %0d: the far end drops it with reason %0d", t.tag,
+                              t.cycle, verdict));
+    end
+  endtask
+
+  // The master run of one trial. With the enable high and the link down two
+  // Delay_Req are queued, then from the link-up cycle (cycle 0) come
+  // Signaling, both Delay_Resp, Sync, Follow_Up and Announce. In cycle
+  // `change` the inputs become `next`, and with `drop` the enable falls in
+  // that same cycle and rises again in cycle 217. Returns the frames sent
+  // with their sof cycles counted from cycle 0.
+  localparam int TRIAL_CYCLES = 217;
+  localparam logic [15:0] TRIAL_DREQ_SEQ = 16'h2340;
+
+  task automatic master_trial(int change, cfg_set_t first, cfg_set_t next, bit drop,
+                              ref tx_frame_t sent[$]);
+    longint base;
+    bit [93:0] t4[2];
+    bit [93:0] t1;
+    logic [15:0] sync_seq;
+    bit [7:0] epoch = 8'(tod_step_epoch + link_epoch);
+    @(negedge clk);
+    cfg_enable = 0;
+    link_up = 0;
+    cfg_apply(first);
+    cfg_sync_interval = 150;
+    cfg_announce_interval = 200;
+    cfg_signal_interval = 0;
+    cycles(8);
+    tx_done.delete();
+    cfg_at_pick.delete();
+    enable_role(1);
+    for (int i = 0; i < 2; i++) begin
+      begin_msg(M_DREQ, TRIAL_DREQ_SEQ + i);
+      vpm_msg_set(ID_GEN, VPM_CORRECTION, 1000 * (i + 1));
+      send_built(TS_EARLY, 2, i[0]);
+      t4[i] = last_rx_stamp;
+    end
+    cycles(1);
+    base = cyc + 3;
+    for (int n = -3; n < TRIAL_CYCLES; n++) begin
+      if (n == 0) link_up = 1;
+      if (n == change) begin
+        cfg_apply(next);
+        if (drop) cfg_enable = 0;
+      end
+      @(negedge clk);
+    end
+    if (tx_open) fail("frame still open at the end of a trial");
+    if (drop) begin
+      cfg_enable = 1;
+      cycles(50);
+    end
+    cfg_enable = 0;
+    cycles(10);
+
+    sent.delete();
+    while (tx_done.size() > 0) begin
+      tx_frame_t t = tx_done.pop_front();
+      check_frame_config(t, first, next);
+      t.cycle = t.cycle - base;
+      sent.push_back(t);
+    end
+
+    // queued fields: both Delay_Resp, and the Follow_Up of the Sync
+    begin
+      int resp = 0;
+      foreach (sent[i]) begin
+        tx_frame_t t = sent[i];
+        if (t.tag == T_DRESP && resp < 2) begin
+          check_eq("Delay_Resp sequenceId", octets_be(t.data, 44, 2), TRIAL_DREQ_SEQ + resp);
+          check_eq("Delay_Resp t4 seconds", octets_be(t.data, 48, 6), t4[resp][93:46]);
+          check_eq("Delay_Resp t4 nanoseconds", octets_be(t.data, 54, 4), t4[resp][45:16]);
+          check_eq("Delay_Resp correctionField", octets_be(t.data, 22, 8),
+                   64'(1000 * (resp + 1)) - 64'(t4[resp][15:0]));
+          check_eq("Delay_Resp messageTypeSpecific", octets_be(t.data, 30, 4),
+                   {epoch, 7'd0, resp[0], 16'd0});
+          check_eq("requestingPortIdentity clock", octets_be(t.data, 58, 8), peer_clock_id);
+          check_eq("requestingPortIdentity port", octets_be(t.data, 66, 2), peer_port);
+          resp++;
+        end
+        if (t.tag == T_SYNC) begin
+          sync_seq = octets_be(t.data, 44, 2);
+          t1 = stamp_of_tag[T_SYNC];
+        end
+        if (t.tag == T_FUP) begin
+          check_eq("Follow_Up sequenceId", octets_be(t.data, 44, 2), sync_seq);
+          check_eq("Follow_Up t1 seconds", octets_be(t.data, 48, 6), t1[93:46]);
+          check_eq("Follow_Up t1 nanoseconds", octets_be(t.data, 54, 4), t1[45:16]);
+          check_eq("Follow_Up correctionField", octets_be(t.data, 22, 8), t1[15:0]);
+          check_eq("Follow_Up messageTypeSpecific", octets_be(t.data, 30, 4), {epoch, 24'd0});
+        end
+      end
+    end
+  endtask
+
+  // The slave run of one trial: the far end master is found and sends a
+  // Sync, whose commit is cycle 0. The Delay_Req follows, and in cycle
+  // `change` the inputs become `next`, with `drop` also the enable low.
+  int trial_sync_seq = 16'h0300;
+
+  task automatic slave_trial(int change, cfg_set_t first, cfg_set_t next, bit drop,
+                             ref tx_frame_t sent[$]);
+    longint base;
+    @(negedge clk);
+    cfg_enable = 0;
+    link_up = 1;
+    cfg_apply(first);
+    cycles(8);
+    tx_done.delete();
+    cfg_at_pick.delete();
+    enable_role(0);
+    find_master(8'(tod_step_epoch + link_epoch));
+    send_sync(trial_sync_seq);
+    trial_sync_seq++;
+    base = cyc;
+    for (int n = 0; n < 40; n++) begin
+      if (n == change) begin
+        cfg_apply(next);
+        if (drop) cfg_enable = 0;
+      end
+      @(negedge clk);
+    end
+    if (tx_open) fail("frame still open at the end of a trial");
+    cfg_enable = 0;
+    cycles(10);
+    sent.delete();
+    while (tx_done.size() > 0) begin
+      tx_frame_t t = tx_done.pop_front();
+      check_frame_config(t, first, next);
+      t.cycle = t.cycle - base;
+      sent.push_back(t);
+    end
+  endtask
+
+  function automatic string schedule_text(tx_frame_t sent[$]);
+    string text = "";
+    foreach (sent[i]) text = {text, $sformatf(" tag %0d at %0d", sent[i].tag, sent[i].cycle)};
+    return text;
+  endfunction
+
+  // a trial sends the frames of the run without a change, at the same cycles
+  task automatic check_schedule(string what, int change, tx_frame_t sent[$], tx_frame_t plan[$],
+                                bit drop);
+    int want = 0;
+    foreach (plan[i]) if (!drop || plan[i].cycle - 1 < change) want++;
+    if (sent.size() < want) begin
+      fail_capped($sformatf("%s, change at %0d: sent%s, planned%s", what, change,
+                            schedule_text(sent), schedule_text(plan)));
+      return;
+    end
+    for (int i = 0; i < want; i++)
+      if (sent[i].tag != plan[i].tag || sent[i].cycle != plan[i].cycle)
+        fail_capped($sformatf("%s, change at %0d: sent%s, planned%s", what, change,
+                              schedule_text(sent), schedule_text(plan)));
+    if (sent.size() != want + (drop && plan[0].tag == T_SIG ? 1 : 0))
+      fail_capped($sformatf("%s, change at %0d: sent%s, planned%s", what, change,
+                            schedule_text(sent), schedule_text(plan)));
+  endtask
+
+  // every configuration input changes, all octets at once, in every cycle
+  // from before the first pick to after the last word of each message type
+  task automatic test_cfg_pick();
+    cfg_set_t old_cfg = cfg_now();
+    cfg_set_t new_cfg = cfg_flip(old_cfg, 1);
+    tx_frame_t plan[$];
+    tx_frame_t sent[$];
+    int last;
+    model_on = 0;
+
+    if (MASTER_EN != 0) begin
+      master_trial(TRIAL_CYCLES, old_cfg, new_cfg, 0, plan);
+      $display("master plan:%s", schedule_text(plan));
+      if (plan.size() != 6 || plan[0].tag != T_SIG || plan[1].tag != T_DRESP ||
+          plan[2].tag != T_DRESP || plan[3].tag != T_SYNC || plan[4].tag != T_FUP ||
+          plan[5].tag != T_ANN)
+        fail($sformatf("master plan:%s", schedule_text(plan)));
+      last = plan[$].cycle + plan[$].data.size() / 2 + 1;
+      if (last >= TRIAL_CYCLES) fail("master plan runs past the trial");
+      for (int change = -3; change <= last; change++) begin
+        master_trial(change, old_cfg, new_cfg, 0, sent);
+        check_schedule("master", change, sent, plan, 0);
+        if (errors > 100) break;
+      end
+    end
+
+    slave_trial(40, old_cfg, new_cfg, 0, plan);
+    $display("slave plan:%s", schedule_text(plan));
+    if (plan.size() != 1 || plan[0].tag != T_DREQ)
+      fail($sformatf("slave plan:%s", schedule_text(plan)));
+    last = plan[0].cycle + plan[0].data.size() / 2 + 1;
+    for (int change = 0; change <= last && change < 40; change++) begin
+      slave_trial(change, old_cfg, new_cfg, 0, sent);
+      check_schedule("slave", change, sent, plan, 0);
+      if (errors > 100) break;
+    end
+    cfg_apply(old_cfg);
+    config_codecs();
+  endtask
+
+  // the enable falls in every cycle across a Delay_Resp from the second queue
+  // entry, a Sync and its Follow_Up, and a slave's Delay_Req, while the
+  // identity and log intervals change in that same cycle
+  task automatic test_disable_pick();
+    cfg_set_t old_cfg = cfg_now();
+    cfg_set_t new_cfg = cfg_flip(old_cfg, 0);
+    tx_frame_t plan[$];
+    tx_frame_t sent[$];
+    int first;
+    int last;
+    model_on = 0;
+
+    if (MASTER_EN != 0) begin
+      master_trial(TRIAL_CYCLES, old_cfg, new_cfg, 0, plan);
+      $display("master plan:%s", schedule_text(plan));
+      if (plan.size() != 6 || plan[2].tag != T_DRESP || plan[4].tag != T_FUP)
+        fail($sformatf("master plan:%s", schedule_text(plan)));
+      first = plan[2].cycle - 3;
+      last  = plan[4].cycle + plan[4].data.size() / 2 + 1;
+      for (int change = first; change <= last; change++) begin
+        master_trial(change, old_cfg, new_cfg, 1, sent);
+        check_schedule("master", change, sent, plan, 1);
+        if (errors > 100) break;
+      end
+    end
+
+    slave_trial(40, old_cfg, new_cfg, 0, plan);
+    $display("slave plan:%s", schedule_text(plan));
+    if (plan.size() != 1 || plan[0].tag != T_DREQ)
+      fail($sformatf("slave plan:%s", schedule_text(plan)));
+    last = plan[0].cycle + plan[0].data.size() / 2 + 1;
+    for (int change = 0; change <= last && change < 40; change++) begin
+      slave_trial(change, old_cfg, new_cfg, 1, sent);
+      check_schedule("slave", change, sent, plan, 1);
+      if (errors > 100) break;
+    end
+    cfg_apply(old_cfg);
+    config_codecs();
+  endtask
+
+  // ------------------------------------------------------------------
 
   initial begin
     int watchdog;
@@ -2192,6 +2648,8 @@ module tb_ptp #(
       "fup_off_wrap": test_fup_off_wrap();
       "rx_limits": test_rx_limits();
       "rec_stall": test_rec_stall();
+      "cfg_pick": test_cfg_pick();
+      "disable_pick": test_disable_pick();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(20);
