@@ -107,9 +107,11 @@ TLV offset  Octets  Value
 22          4       frequency trim: ``cfg_trim_i`` (signed 2^-16 ns per cycle)
 ==========  ======  ============================================================
 
-Fields taken from configuration inputs are read while the frame is sent, so a
-configuration write during a frame can show in that frame. Role and identity
-change only while the engine is disabled.
+Every field of a message is taken in the cycle in which the message is
+chosen. A configuration write therefore shows whole in the next message
+chosen after it, and a message chosen before a disable carries the identity
+in force at its choice. Role and identity change only while the engine is
+disabled.
 
 Scheduler
 ~~~~~~~~~
