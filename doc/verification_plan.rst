@@ -48,9 +48,10 @@ Bench                              What it checks                               
                                    SPI modes, holdover average, ref reset in mid-frame      model written from the spec
 ``dv/units/csr``                   every register, strobes, counters, interrupts, snapshot  ``sw/vp_regs.h`` and a cycle model
 ``dv/top/single_node``             robustness target, corner cases, registers and resets    C model codec and assembler,
-                                   through the top level, the stamp phase and the held      C model stamp rule
-                                   Delay_Req across a dmtd reset while the rx average is
-                                   already invalid (``dmtd_down``)
+                                   through the top level, the stamp phase and the held      C model stamp rule, the field
+                                   Delay_Req across a dmtd reset while the rx average is    tables of the specification
+                                   already invalid (``dmtd_down``), configuration writes    with the registers written
+                                   and disables while a frame is sent (``cfg_*``)
 ``dv/top/single_node_slave_only``  the same harness on the slave-only build                 C model codec and assembler
 ``dv/top/stamp``,                  receive stamps of vp_mac and vp_dmtd against the rx      C model stamp rule, plant truth
 ``dv/top/stamp_n14``               phase: ppm ramps through the wrap, local DAC loads,
@@ -59,6 +60,38 @@ Bench                              What it checks                               
 ``dv/top/two_node_slave_only``     end to end on the slave-only build                       plant truth
 ``dv/top/two_node_n14``            cold start at 2^14 (``make test-long``)                  plant truth
 =================================  =======================================================  ==================================
+
+The ``cfg_*`` runs of ``single_node`` take every frame off ``pcs_tx_data_o``,
+decode it by the field tables of the Protocol engine and compare each
+configuration field with the values written over APB. The window in which a
+write may show or not starts eight cycles before the SFD, because on an idle
+line a message is chosen five cycles before it. The Announce sweep checks
+this bound on every frame against its originTimestamp.
+
+==============================  ============================================================
+Run                             Stimulus and expected result
+==============================  ============================================================
+``cfg_write_tlv``               Master, SIGNAL_INTERVAL 240. One write of TLV_ORG,
+                                TLV_SUBTYPE, DTX, DRX or TRIM per frame, every octet changed,
+                                with its access cycle from 24 before the SFD to 48 after it.
+                                That frame carries the old or the new value whole (the new
+                                one for a write more than eight cycles before its SFD), and
+                                every later frame carries the new one.
+``cfg_write_announce``          The same for QUALITY and QUALITY2 across an Announce frame
+                                (offsets -24 to 46), with each value rebuilt from all the
+                                Announce fields it feeds.
+``cfg_disable_identity``        Master, SYNC_INTERVAL 400, Announce and Signaling off.
+                                MAC_LO, MAC_HI, CLOCK_ID_LO, CLOCK_ID_HI, PORT and
+                                LOG_INTERVALS are written while enabled and read back, then
+                                CTRL.ENABLE is cleared with its access cycle at Sync SFD + k,
+                                for k from -10 to 80 (past the Follow_Up). Every frame up to
+                                the next enable carries the source MAC, domainNumber,
+                                sourcePortIdentity and logMessageInterval in force before the
+                                disable, whole.
+``cfg_disable_identity_slave``  The same for a slave's Delay_Req, k from -10 to 36, with the
+                                bench master's Sync placed so that the Delay_Req SFD falls in
+                                a known cycle.
+==============================  ============================================================
 
 Targets
 -------

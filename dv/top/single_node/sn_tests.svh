@@ -520,6 +520,10 @@
       "rst_dmtd": test_rst_dmtd();
       "dmtd_down": test_dmtd_down();
       "rst_por": test_rst_por();
+      "cfg_write_tlv": test_cfg_write_tlv();
+      "cfg_write_announce": test_cfg_write_announce();
+      "cfg_disable_identity": test_cfg_disable_identity();
+      "cfg_disable_identity_slave": test_cfg_disable_identity_slave();
       default: $fatal(1, "unknown test %s", test);
     endcase
     errors += m.errors;

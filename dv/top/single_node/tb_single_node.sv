@@ -548,6 +548,7 @@ module tb_single_node;
     int unsigned fcs;
     sn_dreq      d;
     tx_frames++;
+    if (capture_on && tx_sfd_seen) capture_frame();
     if (!tx_check_on) return;
     if (!tx_sfd_seen || tx_line.size() < 8) begin
       fail($sformatf("transmit frame of %0d octets without preamble and sfd", tx_line.size()));
@@ -1195,5 +1196,6 @@ module tb_single_node;
   `include "sn_tests.svh"
   `include "sn_regs.svh"
   `include "sn_resets.svh"
+  `include "sn_cfg.svh"
 
 endmodule
