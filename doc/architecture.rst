@@ -193,6 +193,49 @@ Events (all to vp_csr)
   Single-cycle pulses, gathered in ``vp_top`` into the counter and interrupt
   event vectors in the order of ``vp_regs.vh``.
 
+Alignment budget
+----------------
+
+On a calibrated link the slave's reference edges follow the master's within
++/-150 ps (the mean of the PPS offset). The calibration is taken at one
+operating point, so a delay that enters the alignment is removed at its value
+there, and only its change with voltage and temperature remains. That change
+is bounded by the difference of the delay between the slow and the fast
+corner, which also spans process.
+
+The tap skew of a DDMTD channel is the delay of its clock from its input to
+its sampler flop, less the helper clock latency at that flop, minus the same
+for the ref channel. It adds to every phase the channel measures. A tap skew
+d_s of the slave's rx channel and d_m of the master's moves t2 by d_s and t4
+by d_m, so the phase setpoint (half the round trip, modulo 16 ns) moves by
+(d_s + d_m)/2 while the slave's measured rx phase moves by d_s. The slave's
+reference edges therefore settle (d_m - d_s)/2 away from the master's.
+
+=======================================================  ============
+Item                                                     Value
+=======================================================  ============
+alignment target, master to slave                        +/-150 ps
+share of the change of the tap skews of both nodes       +/-50 ps
+change of one node's rx or ext tap skew between corners  at most 50 ps
+rx or ext tap skew at one corner                         at most 0.5 ns
+SFD count crossing, either side of the capture           at most 2.8 ns
+=======================================================  ============
+
+A third of the target is given to the tap skews. The rest is left to the
+logic and the loops and to the change of the delays outside the phase
+detector (ports, PHY and fiber), which no layout check bounds. With the rx tap
+skews of both nodes changing by 50 ps in opposite directions, the alignment
+moves by (50 + 50)/2 = 50 ps. Cell delays at the slow corner are about twice
+those at the fast corner, so a skew made of cells may be about 100 ps at the
+slow corner. The ext tap skew moves the master's alignment to the external
+10 MHz by its full change and is held to the same 50 ps.
+
+At one corner the rx tap skew also adds to the error of the newest DDMTD
+sample, which chooses the SFD capture at least 3.3 ns away from the count
+change (Ethernet MAC, Receive timestamp). Of these 3.3 ns, 0.5 ns is given to
+the tap skew and 2.8 ns to the clock latencies, the data delay and the setup
+or hold time of the SFD count crossing.
+
 Timing constraints
 ------------------
 
@@ -204,15 +247,49 @@ zero in place of a hold check against an unrelated edge. Two crossings need
 tighter bounds. The bits of the FIFO pointers and of the link level count are
 held to half a period, which keeps the skew between them below one source
 period, so a capture sees the old or the new count. The bits of the SFD count
-are held to 2 ns, which keeps the 3.3 ns margin of the capture choice (see
-the Receive timestamp section of the Ethernet MAC) above the flop setup time.
+are held to 2.8 ns on either side of the capture with the rx launch and ref
+capture clock latencies included, so that the 3.3 ns margin of the capture
+choice covers them, the flop setup or hold time and the 0.5 ns tap skew.
 A holding register is read two or more receiving cycles after the request or
 count that names it has crossed, so one period of skew against that request
 leaves a period spare. This covers vp_hold_xfer, the latched bit slide, the
-receive FIFO word and the SFD lane. Three exceptions remain, each limited to
-its pins and each with its reason in the file: the DDMTD sampler flops, whose
-data is a clock and which go metastable by design, the external 10 MHz and
-PPS inputs into their first flops, and, in the full design, the reset inputs
-into the vp_rst_sync flops. ``make synth`` leaves reset recovery and removal
-out, because the reset trees are not buffered before placement. In the layout
-of a unit the reset inputs are timed from placement on at both corners.
+receive FIFO word and the SFD lane.
+
+A DDMTD sampler flop takes a clock as data and goes metastable by design, so
+its setup and hold checks are replaced by bounds on its tap, the path from the
+input that carries the sampled clock to the flop. A tap is held to 0.5 ns,
+the flop setup time included, with clock latency left out. Its minimum lies
+0.2 ns below zero, the hold margin of the layout flow, so that hold repair
+never adds a delay cell to a tap. In the full design the ref and rx taps
+start at ``clk_ref_i`` and ``clk_rx_i`` and are branches of the clock nets.
+OpenSTA times a clock that reaches a data pin as data launched by that clock
+and applies a maximum or minimum delay from the clock input to the pin. It
+counts the delay to the pin as clock network delay, which is zero while the
+clocks are ideal. TritonCTS drives such a pin from a small tree of its own,
+apart from the register tree, and repair_timing after clock-tree synthesis
+resizes and removes buffers on it. The ext tap starts at ``ext_10m_i``, and in
+a layout of vp_dmtd the taps start at the ``smp_*`` inputs. These are data
+inputs without an input delay, so OpenSTA lists them as missing one and their
+sampler flops as unconstrained endpoints, although the bounds time them.
+
+``make synth`` and the layout sign-off (``syn/tap_figures.tcl`` and
+``syn/tap_check.sh``) report at both corners the rising-edge delay of every
+tap and the helper clock latency at its flop, the rx and ext tap skews and
+their change between the corners, and two SFD figures: the rx launch clock
+latency plus the data delay minus the ref capture clock latency, plus the
+setup time (late) or minus the hold time (early). A check fails when a unit
+that contains the samplers (vp_dmtd, vp_top) or the SFD count (vp_mac,
+vp_top) lacks one of these figures, when a tap skew exceeds 0.5 ns at a
+corner or changes by more than 50 ps between the corners, and when the late
+figure exceeds 2.8 ns or the early one is below -2.8 ns. ``make synth`` times
+ideal clocks without wires, so its taps read zero there. A unit layout covers
+the part of each figure inside the unit. The wiring from the inputs of
+vp_top to the ``smp_*`` inputs of vp_dmtd and to the clock inputs of vp_mac
+is not in its figures.
+
+Two exceptions remain, each limited to its pins and each with its reason in
+the file: the external 10 MHz and PPS inputs into their two-flop
+synchronizers, and, in the full design, the reset inputs into the vp_rst_sync
+flops. ``make synth`` leaves reset recovery and removal out, because the reset
+trees are not buffered before placement. In the layout of a unit the reset
+inputs are timed from placement on at both corners.

@@ -35,5 +35,6 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export TNS_END_PERCENT = 100
 export USE_FILL = 1
 
-# per clock and corner slack, size and routing state for pnr_report.sh
+# per clock and corner slack, tap and SFD capture figures, size and routing
+# state for pnr_report.sh
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr_signoff.tcl

@@ -22,6 +22,38 @@ proc pins_matching {pins pattern} {
   return $found
 }
 
+# DDMTD sampler taps
+# The sampler of each channel takes its clock as data from one port, the
+# top-level clock or 10 MHz input in the full design and the smp_* input in a
+# run of vp_dmtd. That port carries no data timed by clk_ref, so it gets no
+# input delay. check_setup then lists it as missing one and its sampler flop
+# as unconstrained, although the tap bounds below time the path.
+set data_pins [all_registers -data_pins]
+set tap_paths {}
+set tap_ports {}
+foreach {channel sources} {
+  u_ref_chan {smp_ref_clk_i clk_ref_i}
+  u_rx_chan {smp_rx_clk_i clk_rx_i}
+  u_ext_chan {smp_ext_10m_i ext_10m_i}
+} {
+  set pins [pins_matching $data_pins *${channel}/u_sampler/sample_r*/D]
+  if {![llength $pins]} {
+    continue
+  }
+  set port {}
+  foreach source $sources {
+    set port [get_ports -quiet $source]
+    if {[llength $port]} {
+      break
+    }
+  }
+  if {![llength $port]} {
+    error "no port found for the $channel sampler"
+  }
+  lappend tap_paths $port $pins
+  lappend tap_ports {*}$port
+}
+
 # ports
 # Logic outside the core takes 30% of the period on each side. A neighbour
 # flop gives at least 0.5 ns to an input, and a receiving flop needs its hold
@@ -29,7 +61,7 @@ proc pins_matching {pins pattern} {
 set io_max [expr {0.3 * $clk_period}]
 set in_min 0.5
 set out_min -0.3
-set io_ports {}
+set io_ports $tap_ports
 
 proc io_input {ports clock} {
   global io_max in_min io_ports
@@ -54,7 +86,11 @@ set async_ports [get_ports -quiet {ext_10m_i ext_pps_i}]
 io_input [get_ports -quiet {pcs_rx_data_i pcs_rx_dv_i pcs_rx_er_i}] clk_rx
 io_input [get_ports -quiet {pcs_rx_sync_i pcs_rx_bitslide_i}] clk_rx
 io_input [get_ports -quiet apb_*_i] clk_ref
-io_input $async_ports clk_ref
+foreach port $async_ports {
+  if {[lsearch -exact $tap_ports $port] < 0} {
+    io_input $port clk_ref
+  }
+}
 io_output [get_ports -quiet pcs_tx_*_o] clk_ref
 io_output [get_ports -quiet {dac_* pps_o irq_o}] clk_ref
 io_output [get_ports -quiet apb_*_o] clk_ref
@@ -105,8 +141,6 @@ foreach from_clock [all_clocks] {
   }
 }
 
-set data_pins [all_registers -data_pins]
-
 # A Gray pointer or count can step once per source cycle. Holding each bit to
 # half a period, with the minimum of zero above, keeps the skew between its
 # bits under one source period, so a capture sees the old or the new count.
@@ -118,31 +152,42 @@ if {[llength $gray_pins]} {
   set_max_delay -ignore_clock_latency [expr {0.5 * $clk_period}] -to $gray_pins
 }
 
+# Each DDMTD sampler flop takes its clock as data, so it goes metastable by
+# design and is followed by a two-flop synchronizer. Its setup and hold checks
+# are replaced by bounds on the tap, the data path from the port to the flop,
+# because the phase of a channel is measured at its own tap. The maximum of
+# 0.5 ns, the flop setup time included, is the tap skew allowed at one corner
+# (Architecture, Alignment budget). The minimum lies 0.2 ns below zero, the
+# hold margin of the layout (HOLD_SLACK_MARGIN), so that hold repair never
+# puts a delay cell into a tap, whose delay would change between the corners.
+# The skews and their change between the corners are checked in the sign-off.
+set tap_max 0.5
+set tap_min -0.2
+foreach {port pins} $tap_paths {
+  set_max_delay -ignore_clock_latency $tap_max -from $port -to $pins
+  set_min_delay -ignore_clock_latency $tap_min -from $port -to $pins
+}
+
 # The SFD count is captured on both ref edges, and the DDMTD phase picks the
-# capture at least 3.5 ns from the count change. Holding its bits to 2 ns
-# keeps that margin above the flop setup time.
+# capture at least 3.3 ns from the count change. Its bits are held to 2.8 ns
+# with the rx launch and ref capture clock latencies included, on either side
+# of the capture, so that the margin covers the setup or hold time of the flop
+# and the 0.5 ns tap skew.
+set sfd_max [expr {3.3 - $tap_max}]
 set sfd_pins [concat \
   [pins_matching $data_pins *u_sfd_sync/u_rise_sync/sync_meta_r*/D] \
   [pins_matching $data_pins *u_sfd_sync/fall_meta_r*/D]]
 if {[llength $sfd_pins]} {
-  set_max_delay -ignore_clock_latency 2.0 -to $sfd_pins
+  set_max_delay $sfd_max -to $sfd_pins
+  set_min_delay [expr {-$sfd_max}] -to $sfd_pins
 }
 
 # exceptions
-# The DDMTD samplers take clk_ref, clk_rx and the external 10 MHz as data on
-# the helper clock, so their first flop goes metastable by design and is
-# followed by a two-flop synchronizer.
-set sampler_pins [pins_matching $data_pins *u_sampler/sample_r*/D]
-if {[llength $sampler_pins]} {
-  set_false_path -to $sampler_pins
-}
-
 # The external 10 MHz and PPS have no timing relation to any clock. Each goes
-# straight into a two-flop synchronizer or a DDMTD sampler flop.
+# straight into a two-flop synchronizer.
 set async_pins [concat \
   [pins_matching $data_pins *u_ext/u_pps_sync/sync_meta_r*/D] \
-  [pins_matching $data_pins *u_ext/u_level_sync/sync_meta_r*/D] \
-  $sampler_pins]
+  [pins_matching $data_pins *u_ext/u_level_sync/sync_meta_r*/D]]
 if {[llength $async_ports] && [llength $async_pins]} {
   set_false_path -from $async_ports -to $async_pins
 }

@@ -3,6 +3,8 @@
 # RUN_DIR is a layout folder of make pnr (build/pnr_<unit>).
 set -uo pipefail
 
+source "$(dirname "$0")/tap_check.sh"
+
 fail=0
 complain() {
   echo "pnr: $run: $*"
@@ -47,6 +49,8 @@ for run in "$@"; do
         hold[$key]=${BASH_REMATCH[4]}
       fi
       [[ " ${clocks[*]} " == *" ${BASH_REMATCH[3]} "* ]] || clocks+=("${BASH_REMATCH[3]}")
+    elif [[ $line =~ ^(tap|sfd)\  ]]; then
+      continue
     else
       complain "unparsed line in $signoff: '$line'"
     fi
@@ -81,6 +85,8 @@ for run in "$@"; do
     done
   done
   unset setup hold
+
+  tap_check "$design" "$signoff" "pnr: $run: " || fail=1
 done
 
 exit $fail

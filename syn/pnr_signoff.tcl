@@ -61,6 +61,10 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# sampler taps and SFD capture
+source [file join [file dirname [info script]] tap_figures.tcl]
+tap_figures $out $::env(CORNERS)
 close $out
 
 # paths between clocks
@@ -80,5 +84,17 @@ foreach corner $::env(CORNERS) {
           -scenes $corner -group_path_count 2 -fields {fanout} >> $crossing_file
       }
     }
+  }
+}
+
+# sampler taps and SFD capture in full
+set tap_pins [concat {*}[dict values [tap_flops]]]
+if {[llength $tap_pins]} {
+  foreach corner $::env(CORNERS) {
+    set channel [open $crossing_file a]
+    puts $channel "\nsampler taps and SFD capture, $corner corner"
+    close $channel
+    report_checks -to $tap_pins -path_delay min_max -scenes $corner \
+      -group_path_count 1000 -endpoint_path_count 1 -fields {fanout} >> $crossing_file
   }
 }

@@ -100,6 +100,10 @@ for clock in $clocks; do
   done
 done
 
+# sampler taps and SFD capture against their budgets
+source "$root/syn/tap_check.sh"
+tap_check "$top" "$work/sta.log" "synth: " || fail=1
+
 if [ "$top" = vp_top ]; then
   bash "$root/syn/unit_area.sh" "$reports/synth_stat.txt" "$top" || fail=1
 fi

@@ -76,6 +76,19 @@ foreach corner {slow fast} {
   }
 }
 
+# sampler taps and SFD capture; before clock-tree synthesis the clocks are
+# ideal, so a tap fed by a clock input reads zero
+source [file join [file dirname [info script]] tap_figures.tcl]
+tap_figures stdout {slow fast}
+set tap_pins [concat {*}[dict values [tap_flops]]]
+close [open $::env(SYN_REPORT_DIR)/taps.rpt w]
+if {[llength $tap_pins]} {
+  foreach corner {slow fast} {
+    report_checks -to $tap_pins -path_delay min_max -scenes $corner -group_path_count 1000 \
+      -endpoint_path_count 1 -format end >> $::env(SYN_REPORT_DIR)/taps.rpt
+  }
+}
+
 # worst paths in full, for the long-path list
 report_checks -path_delay max -scenes slow -to $endpoints -group_path_count 20 \
   -endpoint_path_count 1 -fields {fanout} -digits 3 > $::env(SYN_REPORT_DIR)/setup_slow.rpt

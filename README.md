@@ -88,7 +88,7 @@ solvers, Icarus Verilog and the OpenROAD flow.
 | `make mutants` | the planted faults of the units in `dv/mutants/ci_units` |
 | `make ci` | lint, elab and the model's self-test, then the benches of `make test`, the mutant rows and the formal tasks from one pool of cores, then coverage |
 | `make model` | the Murphi models of the exchange protocol (not in CI) |
-| `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2, timing at both corners and the area per unit (not in CI) |
+| `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2, timing at both corners, the DDMTD tap and SFD capture figures against their budgets (`doc/architecture.rst`, Timing constraints) and the area per unit (not in CI) |
 | `make synth-xpcs` | the same for vp_xpcs from `syn/xpcs/config.mk` and `syn/xpcs/constraint.sdc`; fails on negative setup slack (not in CI) |
 | `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` (not in CI; half an hour to two hours a unit; `UNITS="vp_osc vp_tod"` picks units) |
 | `make netlist` | the two-node gate-level test `dv/gate/tb_gate.sv` on the netlist of `make synth` in Icarus from an unknown state, and the same test on the RTL with the output traces compared (not in CI; run `make synth` first) |
@@ -218,6 +218,12 @@ minimum delay at both corners.
 - `make test-long`, `make synth`, `make netlist` and `make pnr` were not run
   on the RTL of this version, whose vp_ptp_slave, vp_ptp, vp_servo_fsm and
   vp_csr changed after release 1.0 (Measured results).
+- The synthesis and layout figures of Measured results were taken with the
+  DDMTD sampler taps cut by a false path and the SFD count held to 2 ns
+  without clock latency. The tap bounds, the latency-aware SFD bound and
+  their sign-off checks (`doc/architecture.rst`, Alignment budget and Timing
+  constraints) have been run up to clock-tree synthesis of vp_dmtd and vp_mac
+  only, not on a routed layout.
 - The design is laid out unit by unit (Build and test). The wiring between
   the units, the top-level reset synchronizers and the clock trees of the
   whole block have not been laid out or timed after routing. Each unit's
