@@ -11,7 +11,8 @@ Reasoning about the assembler with the Follow_Up timeout off found U1, model
 checking of the receive FIFO with a stopped clock found C1, and working
 through the timing of the 10 MHz windows that resume shortly after a step
 found R12. Reasoning on the exchange models found W1, and the rule that kept a
-PPS capture already taken by an update across a time step gave W2.
+PPS capture already taken by an update across a time step gave W2. Reading
+the RTL and constraints of release 1.0 again found E1 to E3.
 Each row gives the failing case, its severity, the fix, and the runs that
 cover it, named as ``bench/run`` of ``dv/run_bench``.
 
@@ -184,6 +185,21 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - A master in EXT_STEP takes the capture that gives its step to the external PPS, and software steps the time by 300 ns while that update runs or while its step request waits for the acknowledge. The step from the capture was computed in the old time, so it adds to the software step and the second ends 300 ns off the external PPS, with the machine in TRACK, where no capture is used again.
      - A step of another source that shows after the start of the update that raised the step request and before its acknowledge leaves the machine in EXT_STEP at the acknowledge, and the step is taken again from the next usable capture. The request itself cannot be withdrawn once vp_tod holds it (Servo, External reference alignment).
      - ``servo/master_step_window``, ``two_node/r8_sw_step``, the model's self-test
+   * - E1 frame fields from two configurations
+     - high
+     - A master sends Signaling while software writes DTX, and the write lands while the two words of the field leave: the TLV carries the old high half and the new low half, a delay that was never configured, which the slave uses in every record until the next Signaling. A disable while a Sync or Follow_Up is sent switches the identity and log interval to the registers written while enabled, so the frame carries a mixed sourcePortIdentity. TRIM, the TLV ids, the Announce quality words and the slave's Delay_Req are built the same way.
+     - Every field of a message is taken in the cycle in which it is chosen, for every message type of both roles (Protocol engine, Frames sent).
+     - ``ptp/cfg_pick``, ``ptp/disable_pick``, ``single_node/cfg_write_tlv``, ``single_node/cfg_write_announce``, ``single_node/cfg_disable_identity``, ``single_node/cfg_disable_identity_slave``
+   * - E2 link rise from an rx reset
+     - medium
+     - The link goes up and down once, so the rx-side Gray level count is 11, and the rx reset is asserted alone. Both bits fall at once and reach the ref synchronizer at different times, so a capture reads 01 or 10. When the receive FIFO's ready flag arrives after them, the link is up for one ref cycle: a LINK_UP and a LINK_DOWN event, an extra link epoch and a bit slide of 0 until the next real link-up. Only routing delays show it.
+     - The level count passes one register after its synchronizer, so it reaches the link logic a cycle after the ready flag, which the same reset clears (Ethernet MAC, Link). The other count crossings already had that stage. The elastic FIFOs of vp_xpcs now stop their level thresholds with their pops.
+     - ``mac/rx_reset_skew``, ``mac/rx_reset_skew_wide`` (routing delays modelled in the bench)
+   * - E3 DDMTD taps without a delay bound
+     - high
+     - The sampler flops of the DDMTD detector had a false path to their D pins and no delay bound in its place. The phase is the rx edge at its sampler minus the ref edge at its sampler, so a difference between the tap delays adds to every phase and to the slave's lock point, and its change over voltage and temperature is not removed by a calibration at one point. A layout with the taps a nanosecond apart passed. The SFD count bound left clock latency out against a margin that the same skew reduces.
+     - Each tap has a maximum and a minimum delay, and the sign-off reports the rx and ext tap skews against the ref tap at both corners against the budget of the architecture (Alignment budget). The SFD count bound includes the rx and ref clock latencies.
+     - ``make synth`` and ``make pnr`` (``syn/tap_check.sh``)
 
 vp_xpcs
 -------
