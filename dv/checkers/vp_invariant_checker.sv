@@ -372,6 +372,7 @@ module vp_dac_invariant_checker #(
 ) (
     input wire        clk_i,
     input wire        rst_por_n_i,
+    input wire        rst_ref_n_i,
     input wire        sclk_i,
     input wire        cs_n_i,
     input wire        mosi_i,
@@ -396,6 +397,14 @@ module vp_dac_invariant_checker #(
   longint        frames;
   logic          armed = 1'b0;
 
+  // mode, minimum, maximum and slew as the limit stage reads them
+  logic   [49:0] cfg_copy;
+  logic   [49:0] cfg_taken    [2];
+  logic   [ 1:0] taken_mode;
+  logic   [15:0] taken_min;
+  logic   [15:0] taken_max;
+  logic   [15:0] taken_slew;
+
   always @(posedge clk_i) if (!rst_por_n_i) armed <= 1'b1;
 
   function automatic int distance(input logic [15:0] value, input logic [15:0] low,
@@ -408,6 +417,25 @@ module vp_dac_invariant_checker #(
   function automatic int step_of(input logic [15:0] from, input logic [15:0] to);
     return (to > from) ? int'(to) - int'(from) : int'(from) - int'(to);
   endfunction
+
+  // the whole slew towards the clamp from a last code outside it, still outside
+  function automatic bit towards(input logic [15:0] from, input logic [15:0] to,
+                                 input logic [15:0] low, input logic [15:0] high,
+                                 input logic [15:0] slew);
+    if (from > high) return int'(to) == int'(from) - int'(slew) && to > high;
+    if (from < low) return int'(to) == int'(from) + int'(slew) && to < low;
+    return 1'b0;
+  endfunction
+
+  // The copies load while the ref domain is up, and the code is limited two
+  // cycles before chip select is seen low.
+  always @(posedge clk_i) begin
+    if (rst_ref_n_i) cfg_copy <= {mode_i, min_i, max_i, slew_i};
+    cfg_taken[0] <= cfg_copy;
+    cfg_taken[1] <= cfg_taken[0];
+  end
+
+  assign {taken_mode, taken_min, taken_max, taken_slew} = cfg_taken[1];
 
   // the pins are flops of the ref clock, so sampling them there sees every edge
   always @(posedge clk_i or negedge rst_por_n_i) begin
@@ -424,11 +452,13 @@ module vp_dac_invariant_checker #(
       cs_n_last <= cs_n_i;
       if (cs_n_last && !cs_n_i) begin
         bits <= 0;
-        mode <= mode_i;
-        frame_min <= min_i;
-        frame_max <= (min_i > max_i) ? min_i : max_i;
-        frame_slew <= slew_i;
-        if (sclk_i != mode_i[1]) $error("%s: sclk not at its idle level when a frame starts", NAME);
+        mode <= taken_mode;
+        // a minimum above the maximum clamps every request to the maximum
+        frame_min <= (taken_min > taken_max) ? taken_max : taken_min;
+        frame_max <= taken_max;
+        frame_slew <= taken_slew;
+        if (sclk_i != taken_mode[1])
+          $error("%s: sclk not at its idle level when a frame starts", NAME);
       end else if (!cs_n_i && sclk_i != sclk_last && sclk_i == (mode[1] == mode[0])) begin
         shift <= {shift[14:0], mosi_i};
         bits  <= bits + 1;
@@ -455,13 +485,9 @@ module vp_dac_invariant_checker #(
   property p_clamp;
     @(posedge clk_i) disable iff (!rst_por_n_i || !armed) frame_end |-> distance(
         code, frame_min, frame_max
-    ) == 0 || (step_of(
-        code_last, code
-    ) == frame_slew && distance(
-        code, frame_min, frame_max
-    ) < distance(
-        code_last, frame_min, frame_max
-    ));
+    ) == 0 || towards(
+        code_last, code, frame_min, frame_max, frame_slew
+    );
   endproperty
 
   property p_last_reported;
@@ -486,6 +512,7 @@ module vp_osc_invariant_checker #(
 ) (
     input wire        clk_i,
     input wire        rst_por_n_i,
+    input wire        rst_ref_n_i,
     input wire [ 1:0] mode_i,
     input wire        loc_sclk_i,
     input wire        loc_cs_n_i,
@@ -509,6 +536,7 @@ module vp_osc_invariant_checker #(
   ) u_loc (
       .clk_i      (clk_i),
       .rst_por_n_i(rst_por_n_i),
+      .rst_ref_n_i(rst_ref_n_i),
       .sclk_i     (loc_sclk_i),
       .cs_n_i     (loc_cs_n_i),
       .mosi_i     (loc_mosi_i),
@@ -525,6 +553,7 @@ module vp_osc_invariant_checker #(
   ) u_hlp (
       .clk_i      (clk_i),
       .rst_por_n_i(rst_por_n_i),
+      .rst_ref_n_i(rst_ref_n_i),
       .sclk_i     (hlp_sclk_i),
       .cs_n_i     (hlp_cs_n_i),
       .mosi_i     (hlp_mosi_i),
@@ -584,6 +613,7 @@ bind vp_osc vp_osc_invariant_checker #(
 ) u_osc_invariant (
     .clk_i      (clk_ref_i),
     .rst_por_n_i(rst_por_n_i),
+    .rst_ref_n_i(rst_ref_n_i),
     .mode_i     (cfg_spi_mode_i),
     .loc_sclk_i (dac_loc_sclk_o),
     .loc_cs_n_i (dac_loc_cs_n_o),

@@ -729,6 +729,101 @@ module tb_osc;
     wait_idle();
   endtask
 
+  task automatic expect_last(int d, logic [15:0] code, string what);
+    if ((d == LOC ? loc_last : hlp_last) !== code)
+      $error("dac %0d, %s: last code %h, expected %h", d, what, d == LOC ? loc_last : hlp_last,
+             code);
+  endtask
+
+  // a slew of zero holds a dac outside its clamp, as the limits of the C model do
+  task automatic test_clamp_slew_zero();
+    set_manual = 1'b1;
+    set_min = '{16'h1000, 16'h1000};
+    set_max = '{16'h2000, 16'h2000};
+    set_slew = '{16'h0000, 16'h0000};
+    tick(3);
+    manual_write(LOC, 16'h1800);
+    wait_idle();
+    expect_last(LOC, LOC_NOMINAL, "slew 0 above the clamp");
+    manual_write(HLP, 16'h0400);
+    wait_idle();
+    expect_last(HLP, HLP_NOMINAL, "slew 0 above the clamp");
+
+    // a slew of one walks the local dac down, then zero holds it again
+    set_slew = '{16'h0001, 16'h0000};
+    tick(3);
+    for (int i = 0; i < 4; i++) begin
+      manual_write(LOC, 16'h0000);
+      wait_idle();
+    end
+    expect_last(LOC, LOC_NOMINAL - 16'd4, "slew 1 towards the clamp");
+    set_slew = '{16'h0000, 16'h0000};
+    tick(3);
+    manual_write(LOC, 16'hFFFF);
+    wait_idle();
+    expect_last(LOC, LOC_NOMINAL - 16'd4, "slew 0 after slew 1");
+
+    // below the clamp
+    set_slew = '{16'hFFFF, 16'hFFFF};
+    set_min = '{16'h0000, 16'h0000};
+    tick(3);
+    manual_write(LOC, 16'h0800);
+    wait_idle();
+    set_min = '{16'h1000, 16'h1000};
+    set_slew = '{16'h0000, 16'h0000};
+    tick(3);
+    manual_write(LOC, 16'h1800);
+    wait_idle();
+    expect_last(LOC, 16'h0800, "slew 0 below the clamp");
+  endtask
+
+  // a minimum above the maximum clamps every request to the maximum
+  task automatic test_clamp_min_above_max();
+    set_manual = 1'b1;
+    set_min = '{16'h9000, 16'h9000};
+    set_max = '{16'h7000, 16'h7000};
+    set_slew = '{16'hFFFF, 16'hFFFF};
+    tick(3);
+    manual_write(LOC, 16'h8000);
+    wait_idle();
+    expect_last(LOC, 16'h7000, "request between maximum and minimum");
+    manual_write(HLP, 16'hF000);
+    wait_idle();
+    expect_last(HLP, 16'h7000, "request above the minimum");
+
+    // from below the maximum, a request below it still loads the maximum
+    set_min[LOC] = 16'h0000;
+    tick(3);
+    manual_write(LOC, 16'h2000);
+    wait_idle();
+    set_min[LOC] = 16'h9000;
+    tick(3);
+    manual_write(LOC, 16'h2000);
+    wait_idle();
+    expect_last(LOC, 16'h7000, "request below the maximum");
+  endtask
+
+  // clamp, slew and mode written in each cycle around the take of a code
+  task automatic test_config_at_take();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int lead = 0; lead < 8; lead++) begin
+        set_min  = '{16'h0000, 16'h0000};
+        set_max  = '{16'hFFFF, 16'hFFFF};
+        set_slew = '{16'hFFFF, 16'hFFFF};
+        set_mode = 2'd0;
+        tick(4);
+        request(LOC, (lead % 2 == 0) ? 16'hC000 : 16'h4000);
+        tick(lead);
+        case (kind)
+          0: set_max[LOC] = 16'h5000;
+          1: set_slew[LOC] = 16'h0100;
+          default: set_mode = 2'd3;
+        endcase
+        wait_idle();
+      end
+    end
+  endtask
+
   initial begin
     string test;
     for (int d = 0; d < 2; d++) begin
@@ -758,6 +853,9 @@ module tb_osc;
       "case4_mode_then_reset": test_case4_mode_then_reset();
       "por": test_por();
       "random": test_random();
+      "clamp_slew_zero": test_clamp_slew_zero();
+      "clamp_min_above_max": test_clamp_min_above_max();
+      "config_at_take": test_config_at_take();
       default: $fatal(1, "unknown test %s", test);
     endcase
     wait_idle();
