@@ -255,6 +255,12 @@ module vp_record_invariant_checker (
     input wire [31:0] rec_peer_drx_i,
     input wire [ 4:0] rec_peer_slide_i,
     input wire [15:0] rec_seq_i,
+    input wire        rx_valid_i,
+    input wire [15:0] rx_data_i,
+    input wire        rx_sof_i,
+    input wire        rx_eof_i,
+    input wire        accepted_i,
+    input wire        released_i,
     input wire        master_valid_i,
     input wire        master_restart_i,
     input wire        cal_valid_i,
@@ -262,6 +268,11 @@ module vp_record_invariant_checker (
 );
 
   localparam longint SUB_PER_SEC = 64'd1_000_000_000 * 64'd65536;
+
+  // frame words of messageType (PTP offset 0) and sequenceId (PTP offset 30)
+  localparam int TYPE_WORD = 7;
+  localparam int SEQ_WORD = 22;
+  localparam logic [3:0] TYPE_SYNC = 4'h0;
 
   logic               taken;
   logic               seq_valid;
@@ -273,6 +284,17 @@ module vp_record_invariant_checker (
   logic signed [63:0] master_span;
   logic signed [63:0] slave_span;
   logic               armed = 1'b0;
+
+  // receive stream parse, so that the checker knows every accepted Sync
+  logic               frame_open;
+  int unsigned        word_index;
+  int unsigned        word_now;
+  logic        [ 3:0] frame_type;
+  logic        [15:0] frame_seq;
+  logic        [ 3:0] type_now;
+  logic        [15:0] seq_now;
+  logic               sync_end     [2];
+  logic        [15:0] sync_end_seq [2];
 
   always @(posedge clk_i) if (!rst_n_i) armed <= 1'b1;
 
@@ -291,9 +313,40 @@ module vp_record_invariant_checker (
     return stamp[45:16] < 30'd1_000_000_000;
   endfunction
 
+  // sequence order of Protocol engine, Receive checks
+  function automatic logic newer(input logic [15:0] a, input logic [15:0] b);
+    return 16'(a - b) inside {[16'd1 : 16'h7FFF]};
+  endfunction
+
   assign taken = rec_valid_i && rec_ready_i;
   assign master_span = diff(rec_t4_i, rec_t1_i);
   assign slave_span = diff(rec_t3_i, rec_t2_i);
+
+  assign word_now = rx_sof_i ? 0 : word_index;
+  assign type_now = (word_now == TYPE_WORD) ? rx_data_i[3:0] : frame_type;
+  assign seq_now = (word_now == SEQ_WORD) ? {rx_data_i[7:0], rx_data_i[15:8]} : frame_seq;
+
+  // the result of a frame comes two cycles after its eof word
+  always @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      frame_open  <= 1'b0;
+      word_index  <= 0;
+      sync_end[0] <= 1'b0;
+      sync_end[1] <= 1'b0;
+    end else begin
+      sync_end[0] <= 1'b0;
+      if (rx_valid_i && (frame_open || rx_sof_i)) begin
+        frame_open <= !rx_eof_i;
+        word_index <= word_now + 1;
+        frame_type <= type_now;
+        frame_seq <= seq_now;
+        sync_end[0] <= rx_eof_i && word_now > SEQ_WORD && type_now == TYPE_SYNC;
+        sync_end_seq[0] <= seq_now;
+      end
+      sync_end[1]     <= sync_end[0];
+      sync_end_seq[1] <= sync_end_seq[0];
+    end
+  end
 
   always @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -302,9 +355,20 @@ module vp_record_invariant_checker (
       records     <= 0;
       results     <= 0;
     end else if (armed) begin
-      if (taken) begin
-        if (seq_valid && !(16'(rec_seq_i - seq_last) inside {[16'd1 : 16'h7FFF]}))
+      // a release is in sequence order unless the last release was cleared
+      if (released_i) begin
+        if (!rec_valid_i) $error("record: release %0d with no record offered", rec_seq_i);
+        if (seq_valid && !newer(rec_seq_i, seq_last))
           $error("record: sequenceId %0d released after %0d", rec_seq_i, seq_last);
+        seq_last  <= rec_seq_i;
+        seq_valid <= 1'b1;
+      end
+
+      // an accepted Sync not newer than the last release clears it
+      if (sync_end[1] && accepted_i && seq_valid && !newer(sync_end_seq[1], seq_last))
+        seq_valid <= 1'b0;
+
+      if (taken) begin
         if (!stamp_ok(
                 rec_t1_i
             ) || !stamp_ok(
@@ -321,10 +385,8 @@ module vp_record_invariant_checker (
           $error("record %0d: t4 - t1 is %0d units", rec_seq_i, master_span);
         if (slave_span <= 0 || slave_span >= $signed(SUB_PER_SEC))
           $error("record %0d: t3 - t2 is %0d units", rec_seq_i, slave_span);
-        delay_mm  <= master_span - slave_span - $signed(rec_cf_ms_i) - $signed(rec_cf_sm_i);
-        seq_last  <= rec_seq_i;
-        seq_valid <= 1'b1;
-        records   <= records + 1;
+        delay_mm <= master_span - slave_span - $signed(rec_cf_ms_i) - $signed(rec_cf_sm_i);
+        records  <= records + 1;
       end
 
       // a new master or a restart begins a new sequence
@@ -601,6 +663,12 @@ bind vp_top vp_record_invariant_checker u_record_invariant (
     .rec_peer_drx_i  (rec_peer_drx),
     .rec_peer_slide_i(rec_peer_slide),
     .rec_seq_i       (rec_seq),
+    .rx_valid_i      (rx_valid),
+    .rx_data_i       (rx_data),
+    .rx_sof_i        (rx_sof),
+    .rx_eof_i        (rx_eof),
+    .accepted_i      (ptp_evt[0]),
+    .released_i      (ptp_evt[1]),
     .master_valid_i  (master_valid),
     .master_restart_i(ptp_evt[6]),
     .cal_valid_i     (cal_valid),

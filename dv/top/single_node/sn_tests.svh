@@ -51,6 +51,7 @@
     model_coarse = 0;
     model_restarts = 0;
     model_dreq_waits = 0;
+    model_dresp_timeouts = 0;
     model_rejects = 0;
     commits_seen = 0;
     records_seen = 0;
@@ -101,7 +102,8 @@
         VP_CNT_TX_FRAME: expected = tx_frames;
         VP_CNT_RELEASED: expected = model_released;
         VP_CNT_DISCARDED: expected = model_discarded;
-        VP_CNT_FUP_TIMEOUT, VP_CNT_DRESP_TIMEOUT, VP_CNT_ANNOUNCE_TIMEOUT: expected = 0;
+        VP_CNT_FUP_TIMEOUT, VP_CNT_ANNOUNCE_TIMEOUT: expected = 0;
+        VP_CNT_DRESP_TIMEOUT: expected = model_dresp_timeouts;
         VP_CNT_DREQ_WAIT: expected = model_dreq_waits;
         VP_CNT_OUTLIER: expected = model_rejects;
         VP_CNT_STEP: expected = tod_steps_seen;
@@ -479,6 +481,52 @@
     rule_case("back from 2^48 - 1 s to 0 s", RANGE - SEC, 0, 1'b0);
   endtask
 
+  // Counterexample 2 of the exchange protocol models: the accepted ids move half
+  // the id space past the last release, and the exchange of Sync B + 0x8000 is
+  // released
+  task automatic test_release_wrap();
+    localparam int DRESP_TIMEOUT = 2000;
+    int     first;
+    int     lost;
+    int     wrapped;
+    sn_dreq d;
+    bring_up();
+    apb_write(VP_REG_DRESP_TIMEOUT, DRESP_TIMEOUT);
+    m.sync_seq = 16'h1801;
+    warm_up();
+    drain();
+    first = (m.sync_seq - 1) & 16'hFFFF;
+    if (!was_released(first)) fail($sformatf("exchange %04h before the wrap not released", first));
+
+    // Follow_Up and Delay_Req of B + 0x4000, its Delay_Resp withheld
+    lost = (first + 16'h4000) & 16'hFFFF;
+    send_sync(lost);
+    send_fup(lost);
+    wait_idle();
+    wait_dreq();
+    if (dreq_q.size() != 1) fail($sformatf("%0d Delay_Req after Sync %04h", dreq_q.size(), lost));
+    d = dreq_q.pop_front();
+    for (int c = 0; c < DRESP_TIMEOUT + 400 && model_dresp_timeouts == 0; c++) @(posedge clk_ref);
+    if (model_dresp_timeouts != 1)
+      fail($sformatf("%0d Delay_Resp timeouts for Sync %04h", model_dresp_timeouts, lost));
+    else if (dresp_timeout_n - dreq_offer_n != DRESP_TIMEOUT)
+      fail($sformatf("Delay_Resp timeout %0d cycles after the Delay_Req, the timeout is %0d",
+                     dresp_timeout_n - dreq_offer_n, DRESP_TIMEOUT));
+
+    // a good exchange with B + 0x8000, not newer than the last release
+    wrapped = (first + 16'h8000) & 16'hFFFF;
+    m.sync_seq = wrapped;
+    exchange(1, 1'b0);
+    exchange(2, 1'b0);
+    drain();
+    if (was_released(lost)) fail($sformatf("exchange %04h without its Delay_Resp released", lost));
+    if (!was_released(wrapped))
+      fail($sformatf("exchange %04h not released after %04h", wrapped, first));
+    if (!was_released(wrapped + 1))
+      fail($sformatf("exchange %04h not released", (wrapped + 1) & 16'hFFFF));
+    check_counters();
+  endtask
+
   initial begin
     longint master_sec;
     longint master_ns;
@@ -520,6 +568,7 @@
       "rst_dmtd": test_rst_dmtd();
       "dmtd_down": test_dmtd_down();
       "rst_por": test_rst_por();
+      "release_wrap": test_release_wrap();
       default: $fatal(1, "unknown test %s", test);
     endcase
     errors += m.errors;

@@ -617,6 +617,9 @@ module tb_single_node;
   longint          model_released = 0;
   longint          model_discarded = 0;
   longint          model_dreq_waits = 0;
+  longint          model_dresp_timeouts = 0;
+  longint          dresp_timeout_n = -1;
+  longint          dreq_offer_n = -1;
   longint          model_coarse = 0;
   longint          model_restarts = 0;
   longint          model_rejects = 0;
@@ -853,12 +856,24 @@ module tb_single_node;
       // Delay_Req chosen in the cycle before its first word is offered
       if (u_top.tx_valid && u_top.tx_sof && u_top.tx_tag == VP_TXTAG_DELAY_REQ) begin
         if (!dreq_offered) begin
+          dreq_offer_n  = ref_index($time);
           last_dreq_seq = vpm_asm_dreq_sent(ID_DUT);
           if (last_dreq_seq < 0) fail("the core sent a Delay_Req that the model does not want");
         end
         dreq_offered = 1'b1;
       end else if (!(u_top.tx_valid && u_top.tx_sof)) begin
         dreq_offered = 1'b0;
+      end
+
+      // the outstanding slot at its Delay_Resp timeout, discarded in the cycle before
+      if (u_top.ptp_evt[4]) begin
+        if (!vpm_asm_timeout(ID_DUT, VPM_TIMEOUT_DRESP, int'(u_top.tod_step_epoch),
+                             int'(u_top.link_epoch), evt, released))
+          fail("the core discarded a slot at the Delay_Resp timeout that the model has not");
+        model_dresp_timeouts++;
+        dresp_timeout_n = ref_index($time);
+        count_events(evt);
+        take_released(released);
       end
 
       // a wanted Delay_Req past its wait limit, discarded in the cycle before
