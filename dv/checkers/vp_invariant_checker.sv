@@ -280,8 +280,6 @@ module vp_record_invariant_checker (
   logic               in_progress;
   longint             records;
   longint             results;
-  logic signed [63:0] delay_mm;
-  logic signed [63:0] master_span;
   logic signed [63:0] slave_span;
   logic               armed = 1'b0;
 
@@ -319,7 +317,6 @@ module vp_record_invariant_checker (
   endfunction
 
   assign taken = rec_valid_i && rec_ready_i;
-  assign master_span = diff(rec_t4_i, rec_t1_i);
   assign slave_span = diff(rec_t3_i, rec_t2_i);
 
   assign word_now = rx_sof_i ? 0 : word_index;
@@ -381,12 +378,9 @@ module vp_record_invariant_checker (
           $error("record %0d: a stamp has nanoseconds of 10^9 or more", rec_seq_i);
         if (rec_t1_i[15:0] != 16'd0 || rec_t4_i[15:0] != 16'd0)
           $error("record %0d: t1 or t4 carries a fraction", rec_seq_i);
-        if (master_span <= 0 || master_span >= $signed(SUB_PER_SEC))
-          $error("record %0d: t4 - t1 is %0d units", rec_seq_i, master_span);
         if (slave_span <= 0 || slave_span >= $signed(SUB_PER_SEC))
           $error("record %0d: t3 - t2 is %0d units", rec_seq_i, slave_span);
-        delay_mm <= master_span - slave_span - $signed(rec_cf_ms_i) - $signed(rec_cf_sm_i);
-        records  <= records + 1;
+        records <= records + 1;
       end
 
       // a new master or a restart begins a new sequence

@@ -167,6 +167,7 @@ package sn_pkg;
     logic   [93:0] t2;
     wide_t         offset_truth;
     longint        delay_truth;
+    bit            forged;
   endclass
 
   // the testbench master: message codec, faults and ideal time

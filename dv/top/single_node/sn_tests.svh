@@ -527,6 +527,56 @@
     check_counters();
   endtask
 
+  // Delay_Resps whose t4 lies 1 to 10 us before the t1 of their exchange, with
+  // no outlier filter in the way, are released and calibrated as the C model does
+  task automatic test_t4_before_t1();
+    int     s;
+    int     early_ns;
+    int     early;
+    wide_t  real_t4;
+    sn_dreq d;
+    bring_up();
+    cfg_median = 32'd1;
+    cfg_bound  = 32'hFFFF_FFFF;
+    apb_write(VP_REG_MEDIAN, cfg_median);
+    apb_write(VP_REG_OUTLIER_BOUND, cfg_bound);
+    wait_cycles(50);
+    exchange(0, 1'b0);
+    exchange(1, 1'b0);
+    drain();
+    early = 0;
+    for (int k = 0; k < 4; k++) begin
+      s = m.sync_seq;
+      send_sync(s);
+      send_fup(s);
+      wait_idle();
+      wait_dreq();
+      if (dreq_q.size() != 1) fail($sformatf("%0d Delay_Req after Sync %0d", dreq_q.size(), s));
+      while (dreq_q.size() > 0) begin
+        d = dreq_q.pop_front();
+        early_ns = m.rnd_range(1000, 10_000);
+        real_t4 = m.master_units(d.sfd_ps + 16000) + m.delay_sm;
+        m.t4_glitch = ts_units(m.sent_t1[s]) - wide_t'(early_ns) * UNITS_PER_NS - real_t4;
+        forged_t4[s] = 1'b1;
+        send_dresp(d);
+        m.t4_glitch = 0;
+        if (ts_diff(m.sent_t4[d.seq], m.sent_t1[s]) >= 0)
+          fail($sformatf("Delay_Resp %0d: t4 %0h not before t1 %0h", d.seq, m.sent_t4[d.seq],
+                         m.sent_t1[s]));
+        else early++;
+      end
+      m.sync_seq = (s + 1) & 16'hFFFF;
+      wait_idle();
+      wait_cycles(100);
+      if (!was_released(s)) fail($sformatf("exchange %0d with t4 before t1 not released", s));
+      exchange(k + 2, 1'b0);
+    end
+    drain();
+    if (early != 4) fail($sformatf("%0d Delay_Resps with t4 before t1, expected 4", early));
+    $display("records with t4 before t1: %0d, calibration results %0d", early, results_seen);
+    check_counters();
+  endtask
+
   initial begin
     longint master_sec;
     longint master_ns;
@@ -569,6 +619,7 @@
       "dmtd_down": test_dmtd_down();
       "rst_por": test_rst_por();
       "release_wrap": test_release_wrap();
+      "t4_before_t1": test_t4_before_t1();
       default: $fatal(1, "unknown test %s", test);
     endcase
     errors += m.errors;

@@ -646,6 +646,9 @@ module tb_single_node;
   wide_t           sent_t2                       [int];
   wide_t           sent_offset                   [int];
 
+  // Syncs whose Delay_Resp carries a t4 that is not the master's time
+  bit              forged_t4                     [int];
+
   function automatic void model_reset();
     vpm_codec_config(ID_DUT, longint'(SLAVE_MAC), int'(DOMAIN), 1, 0, longint'(SLAVE_ID),
                      int'(SLAVE_PORT), int'(TLV_ORG), int'(TLV_SUBTYPE));
@@ -768,6 +771,7 @@ module tb_single_node;
     x.t2 = r.t2;
     x.offset_truth = sent_offset.exists(r.seq) ? sent_offset[r.seq] : offset_truth;
     x.delay_truth = m.delay_ms;
+    x.forged = forged_t4.exists(r.seq);
     if (!x.valid) model_rejects++;
     result_q.push_back(x);
   endfunction
@@ -1026,7 +1030,8 @@ module tb_single_node;
            x.setpoint
            ));
 
-    // against the plant
+    // against the plant, unless the master sent a t4 that is not its time
+    if (x.forged) return;
     delay_error = wide_t'($signed(u_top.cal_delay_ms)) - x.delay_truth;
     if (wide_abs(delay_error) > 3 * STEP_UNITS)
       fail($sformatf("delay_ms %0d, the plant has %0d", $signed(u_top.cal_delay_ms), x.delay_truth
