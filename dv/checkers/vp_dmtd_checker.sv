@@ -276,6 +276,7 @@ module vp_dmtd_chan_checker #(
     input logic              clk_i,
     input logic              rst_n_i,
     input logic              run_i,
+    input logic              sample_en_i,
     input logic [HYST_W-1:0] hyst_i,
     input logic [HYST_W-1:0] run_r,
     input logic              open_r,
@@ -286,9 +287,19 @@ module vp_dmtd_chan_checker #(
   bit started = 1'b0;
   initial #1 started = 1'b1;
 
+  // H as the channel's last sample used it, 0 acting as 1. A change of H
+  // reaches the run count only at the next sample, which the ext channel
+  // takes once every 25 cycles.
+  logic [HYST_W-1:0] hyst_used;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) hyst_used <= HYST_W'(1);
+    else if (run_i && sample_en_i) hyst_used <= (hyst_i == '0) ? HYST_W'(1) : hyst_i;
+  end
+
   a_run_below_hysteresis :
-  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started)
-      run_i && $stable(hyst_i) && (hyst_i > 1) |-> run_r < hyst_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n_i || !started) run_r < hyst_used)
+  else $error("run count %0d at H %0d of the last sample", run_r, hyst_used);
 
   a_no_window_when_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_n_i || !started) !run_i |=> !open_r);
@@ -367,11 +378,12 @@ bind vp_dmtd_avg vp_dmtd_avg_checker u_avg_checker (
 bind vp_dmtd_chan vp_dmtd_chan_checker #(
     .HYST_W(VP_HYST_W)
 ) u_chan_checker (
-    .clk_i  (clk_i),
-    .rst_n_i(rst_n_i),
-    .run_i  (run_i),
-    .hyst_i (hyst_i),
-    .run_r  (run_r),
-    .open_r (open_r),
-    .edge_o (edge_o)
+    .clk_i      (clk_i),
+    .rst_n_i    (rst_n_i),
+    .run_i      (run_i),
+    .sample_en_i(sample_en_i),
+    .hyst_i     (hyst_i),
+    .run_r      (run_r),
+    .open_r     (open_r),
+    .edge_o     (edge_o)
 );

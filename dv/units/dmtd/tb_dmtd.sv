@@ -1464,6 +1464,123 @@ module tb_dmtd;
     end
   endtask
 
+  // slips of each channel since a mark, none expected beyond one per change of H
+  longint hyst_changes;
+  longint slips_mark[3];
+
+  task automatic mark_slips();
+    hyst_changes = 0;
+    slips_mark[0] = ref_slips;
+    slips_mark[1] = rx_slips;
+    slips_mark[2] = ext_slips;
+  endtask
+
+  task automatic check_slips(string what);
+    longint seen[3];
+    seen[0] = ref_slips - slips_mark[0];
+    seen[1] = rx_slips - slips_mark[1];
+    seen[2] = ext_slips - slips_mark[2];
+    $display("%s: %0d changes of H, slips ref %0d rx %0d ext %0d", what, hyst_changes, seen[0],
+             seen[1], seen[2]);
+    if (seen[0] > hyst_changes || seen[1] > hyst_changes || seen[2] > hyst_changes) begin
+      $error("%s: more slips than changes of H", what);
+      errors++;
+    end
+  endtask
+
+  // both averages valid again and on the truth, with their phases checked meanwhile
+  task automatic check_both_averages(string what);
+    longint good;
+    wait_rx_valid(8 << avg_log2, good);
+    wait_ext_valid(24 << avg_log2);
+    check_rx_avg(what);
+    check_ext_avg(what);
+  endtask
+
+  // DMTD_CFG.hyst written alternately high (128 to 255) and low (1 to 40) every
+  // 300 to 2,500 ref cycles, with the external 10 MHz running
+  task automatic test_hyst_toggle();
+    longint cycles;
+    longint stop;
+    longint ext_before;
+    bit high;
+    rx_phase_fs = 6.3e6;
+    ext_phase_fs = 1.9e6;
+    settle_rx("before the changes");
+    wait_ext_valid(24 << avg_log2);
+    raw_check_ext = 1'b1;
+    mark_slips();
+    ext_before = ext_ok_count;
+    high = 1'b0;
+    stop = ref_cycles + 16 * longint'(n_steps);
+    while (ref_cycles < stop) begin
+      cfg_hyst = high ? 8'(128 + int'(uniform(3) * 128.0)) : 8'(1 + int'(uniform(3) * 40.0));
+      hyst_changes++;
+      high = !high;
+      cycles = 300 + longint'(uniform(3) * 2201.0);
+      repeat (cycles) begin
+        ref_wait(1);
+        if (!dmtd_up) begin
+          $error("dmtd_up low %0d changes of H in", hyst_changes);
+          errors++;
+          return;
+        end
+      end
+    end
+    check_slips("while H changes");
+    if (ext_ok_count - ext_before < 2) begin
+      $error("%0d ext edges while H changes", ext_ok_count - ext_before);
+      errors++;
+    end
+    check_both_averages("after the changes of H");
+  endtask
+
+  // A ref reset returns DMTD_CFG to its reset value (H = 32) while the dmtd
+  // domain runs on, here while the ext channel counts a run of the old H.
+  task automatic test_hyst_ref_reset();
+    longint limit;
+    rx_phase_fs = 8.8e6;
+    ext_phase_fs = 0.7e6;
+    cfg_hyst = 8'd200;
+    settle_rx("before the ref resets");
+    wait_ext_valid(24 << avg_log2);
+    raw_check_ext = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      cfg_hyst = 8'd200;
+      wait_samples(2);
+      mark_slips();
+
+      // the ports do not show the run count, so the reset is timed from inside
+      limit = ref_cycles + 8 * longint'(n_steps);
+      while (u_dut14.u_dmtd.g_ext.u_ext_chan.run_r < 8'd100 && ref_cycles < limit) ref_wait(1);
+      if (ref_cycles >= limit) begin
+        $error("no ext run of 100 samples");
+        errors++;
+        return;
+      end
+      raw_check_rx = 1'b0;
+      rst_ref_raw_n = 1'b0;
+      cfg_hyst = 8'd32;
+      hyst_changes++;
+      ref_wait(8);
+      rst_ref_raw_n = 1'b1;
+      @(posedge rst_ref_n);
+      #1000;
+      limit = ref_cycles + 4 * longint'(n_steps);
+      while (!dmtd_up && ref_cycles < limit) ref_wait(1);
+      if (!dmtd_up) begin
+        $error("dmtd_up low after ref reset %0d", i);
+        errors++;
+        return;
+      end
+      raw_check_rx = 1'b1;
+      samples_since_mark = 0;
+      check_both_averages($sformatf("after ref reset %0d", i));
+      wait_samples(8);
+      check_slips($sformatf("ref reset %0d", i));
+    end
+  endtask
+
   initial begin
     real start_time;
     if (!$value$plusargs("test=%s", test_name)) test_name = "acc";
@@ -1530,6 +1647,8 @@ module tb_dmtd;
       "stamp_slip": test_stamp_slip();
       "stamp_calm": test_stamp_calm();
       "stamp_reset": test_stamp_reset();
+      "hyst_toggle": test_hyst_toggle();
+      "hyst_ref_reset": test_hyst_ref_reset();
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
 
