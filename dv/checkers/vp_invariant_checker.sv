@@ -111,6 +111,17 @@ module vp_tod_invariant_checker (
     return result;
   endfunction
 
+  // A software request replaces a waiting one of its own kind, unless that one
+  // is the oldest, which is applied in this cycle.
+  function automatic void replace_waiting(input kind_t kind);
+    for (int i = 1; i < waiting.size(); i++) begin
+      if (waiting[i].kind == kind) begin
+        waiting.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   initial modulus = $signed({64'd0, SUB_PER_SEC}) * (128'sd1 <<< 48);
 
   assign time_now = whole(tod_sec_i, tod_ns_i, tod_frac_i);
@@ -177,6 +188,7 @@ module vp_tod_invariant_checker (
 
       // requests in the order vp_tod takes them in one cycle
       if (sw_set_req_i) begin
+        replace_waiting(SET);
         command.kind = SET;
         command.cycle = cycle;
         command.amount = '0;
@@ -189,6 +201,7 @@ module vp_tod_invariant_checker (
         waiting.push_back(command);
       end
       if (sw_step_req_i) begin
+        replace_waiting(SOFT_STEP);
         command.kind   = SOFT_STEP;
         command.cycle  = cycle;
         command.amount = step_amount(sw_step_sec_i, sw_step_sub_i);

@@ -957,6 +957,45 @@ module tb_tod;
     end
   endtask
 
+  // Software repeats its commands every two cycles while a set, a software step
+  // and a servo step wait, so the second step replaces a waiting one and is
+  // applied in its place.
+  task automatic test_replace();
+    longint steps_before;
+    do_set(80, 0);
+    cycles(4);
+    steps_before = steps_seen;
+    sw_set = 1'b1;
+    sw_set_sec = 48'd90;
+    sw_set_ns = 30'd100;
+    sw_step = 1'b1;
+    sw_step_sec = 48'd0;
+    sw_step_sub = 48'd65536 * 10;
+    cycles(1);
+    sw_set = 1'b0;
+    sw_step = 1'b0;
+    srv_req = 1'b1;
+    srv_sec = 48'd0;
+    srv_sub = 48'd65536 * 20;
+    cycles(1);
+    sw_set = 1'b1;
+    sw_set_sec = 48'd91;
+    sw_set_ns = 30'd200;
+    sw_step = 1'b1;
+    sw_step_sub = 48'd65536 * 30;
+    cycles(1);
+    sw_set = 1'b0;
+    sw_step = 1'b0;
+    cycles(1);
+    sw_step = 1'b1;
+    sw_step_sub = 48'd65536 * 40;
+    cycles(1);
+    sw_step = 1'b0;
+    wait (!srv_req);
+    cycles(10);
+    expect_count("steps and sets applied", steps_seen - steps_before, 5, 5);
+  endtask
+
   initial begin
     string test;
     int seed;
@@ -985,6 +1024,7 @@ module tb_tod;
     if (test == "ext_borrow" || test == "all") test_ext_pps_borrow();
     if (test == "ext_reset" || test == "all") test_ext_reset();
     if (test == "random" || test == "all") test_random(3000);
+    if (test == "replace" || test == "all") test_replace();
     if (test == "reset") begin
       do_set(9, 999_999_990);
       cycles(3);
