@@ -113,7 +113,7 @@ cover it, named as ``bench/run`` of ``dv/run_bench``.
      - medium
      - Found by model checking. When accepted Sync ids move half the id space past the last release, every exchange fails the order check until the ids come round.
      - An accepted Sync that is not newer than the last release clears it.
-     - ``ptp/release_wrap``
+     - ``ptp/release_wrap``, ``ptp_slave/release_wrap``, ``single_node/release_wrap``
    * - M3 stale transmit stamp
      - medium
      - Found by model checking. A held transmit stamp applied after a new Delay_Req is chosen becomes that Delay_Req's t3.

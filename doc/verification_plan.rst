@@ -37,20 +37,23 @@ Bench                              What it checks                               
 ``dv/units/ptp``,                  codec of every message, every drop reason, line rate,    C model codec and assembler,
 ``dv/units/ptp_slave``             Delay_Resp queue, assembler rules, writers, timeouts,    tshark on a pcap
                                    the Delay_Req wait limit
-``dv/units/tod``                   trim, steps, set, PPS, external capture, 10 MHz window   bench model written from the spec
+``dv/units/tod``                   trim, steps, set, a waiting request replaced, PPS,       bench model written from the spec
+                                   external capture, 10 MHz window
 ``dv/units/cal``                   delay and offset arithmetic, median and outliers,        C model calibration
                                    ratio divider, setpoint
 ``dv/units/dmtd``,                 first target, slips, beat periods, ext channel, link     analytic truth of the bench clocks
-``dv/units/dmtd_meta``             and helper-unlock clearing, resets
+``dv/units/dmtd_meta``             and helper-unlock clearing, resets, changes of H
 ``dv/units/servo``                 every DAC code and step request, bit for bit             C model servo
 ``dv/units/servo_smoke``           acquire, steps, holdover causes and exits, master paths  ideal plant in the bench
 ``dv/units/osc``                   clamp (MIN above MAX too), slew against the last code,   C model clamp and slew, bench
-                                   SPI modes, holdover average, ref reset in mid-frame      model written from the spec
+                                   SPI modes, holdover average, ref reset in mid-frame,     model written from the spec
+                                   configuration written around a take
 ``dv/units/csr``                   every register, strobes, counters, interrupts, snapshot  ``sw/vp_regs.h`` and a cycle model
 ``dv/top/single_node``             robustness target, corner cases, registers and resets    C model codec and assembler,
-                                   through the top level, the stamp phase and the held      C model stamp rule
-                                   Delay_Req across a dmtd reset while the rx average is
-                                   already invalid (``dmtd_down``)
+                                   through the top level, the stamp phase and the held      C model stamp rule, C model
+                                   Delay_Req across a dmtd reset while the rx average is    calibration
+                                   already invalid (``dmtd_down``), counterexample 2 of
+                                   the exchange models, t4 before t1
 ``dv/top/single_node_slave_only``  the same harness on the slave-only build                 C model codec and assembler
 ``dv/top/stamp``,                  receive stamps of vp_mac and vp_dmtd against the rx      C model stamp rule, plant truth
 ``dv/top/stamp_n14``               phase: ppm ramps through the wrap, local DAC loads,
@@ -347,10 +350,49 @@ Invariants
 ----------
 
 ``dv/checkers/vp_invariant_checker.sv`` binds three checkers into every
-top-level run: the time of day never moves backward except by a commanded
-step, the servo consumes only complete and in-sequence exchanges, and every
-DAC code respects the clamp and the per-update slew. Each unit also has its own
-bound checker in ``dv/checkers``.
+top-level run and into the osc and tod unit benches. The time of day never
+moves backward except by a commanded step, and each step or set that shows is
+the oldest waiting request, with a software request replacing a waiting one
+of its kind as vp_tod takes them. The servo consumes only complete exchanges,
+each released in sequence order, and the checker clears the last release
+where the Sync order rule of the protocol engine clears it. Every DAC code
+respects the clamp and the per-update slew with the configuration that the
+limit stage read, two cycles before chip select is seen low. Each unit also
+has its own bound checker in ``dv/checkers``.
+
+A checker asserts only what the specification guarantees for every input it
+allows. Registers can be written and resets asserted in any cycle, and the
+values sent by the link partner are bounded only by the receive checks. A
+record's t4 - t1 therefore carries no bound, while t3 - t2, between two local
+stamps, stays below one second. The run count of a DDMTD channel is checked
+against H as the channel's last sample used it, because the ext channel takes
+one sample in 25 helper cycles and a change of H reaches it only then. These
+runs drive the cases at the edges of the rules:
+
+=============================  ===============================================================
+Run                            Case
+=============================  ===============================================================
+``osc/clamp_slew_zero``        SLEW of 0 with the last code outside a new clamp, so the code
+                               stays where it is
+``osc/clamp_min_above_max``    MIN above MAX, so every request loads MAX
+``osc/config_at_take``         clamp, slew or SPI mode written in each of eight cycles after
+                               a request
+``tod/replace``                software commands a set and a step, the two again and then a
+                               step, two cycles apart while a servo step waits, so the last
+                               step replaces the one still waiting
+``single_node/release_wrap``   counterexample 2 of the exchange protocol models, with a
+                               Delay_Resp timeout of 2,000 cycles
+``single_node/t4_before_t1``   four Delay_Resps with t4 1 to 10 us before t1, released and
+                               calibrated with MEDIAN 1 and OUTLIER_BOUND all ones
+``dmtd/hyst_toggle``           H written alternately to 128 to 255 and 1 to 40 every 300 to
+                               2,500 ref cycles for 16 beats, with the 10 MHz running
+``dmtd/hyst_ref_reset``        three ref resets, each while the ext channel counts a run of
+                               100 at H = 200, returning H to its reset value of 32
+=============================  ===============================================================
+
+The two DDMTD runs use clocks without jitter, so that no slip comes from a
+glitch, and they require at most one slip per channel and change of H, with
+``dmtd_up_o`` high and both averages on the truth afterwards.
 
 The checkers use no goto or non-consecutive repetition and no ``throughout``.
 Verilator 5.052 does not count a goto match in the first cycle of a consequent
