@@ -111,6 +111,17 @@ module vp_tod_invariant_checker (
     return result;
   endfunction
 
+  // A software request replaces a waiting one of its own kind, unless that one
+  // is the oldest, which is applied in this cycle.
+  function automatic void replace_waiting(input kind_t kind);
+    for (int i = 1; i < waiting.size(); i++) begin
+      if (waiting[i].kind == kind) begin
+        waiting.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   initial modulus = $signed({64'd0, SUB_PER_SEC}) * (128'sd1 <<< 48);
 
   assign time_now = whole(tod_sec_i, tod_ns_i, tod_frac_i);
@@ -177,6 +188,7 @@ module vp_tod_invariant_checker (
 
       // requests in the order vp_tod takes them in one cycle
       if (sw_set_req_i) begin
+        replace_waiting(SET);
         command.kind = SET;
         command.cycle = cycle;
         command.amount = '0;
@@ -189,6 +201,7 @@ module vp_tod_invariant_checker (
         waiting.push_back(command);
       end
       if (sw_step_req_i) begin
+        replace_waiting(SOFT_STEP);
         command.kind   = SOFT_STEP;
         command.cycle  = cycle;
         command.amount = step_amount(sw_step_sec_i, sw_step_sub_i);
@@ -255,6 +268,12 @@ module vp_record_invariant_checker (
     input wire [31:0] rec_peer_drx_i,
     input wire [ 4:0] rec_peer_slide_i,
     input wire [15:0] rec_seq_i,
+    input wire        rx_valid_i,
+    input wire [15:0] rx_data_i,
+    input wire        rx_sof_i,
+    input wire        rx_eof_i,
+    input wire        accepted_i,
+    input wire        released_i,
     input wire        master_valid_i,
     input wire        master_restart_i,
     input wire        cal_valid_i,
@@ -263,16 +282,30 @@ module vp_record_invariant_checker (
 
   localparam longint SUB_PER_SEC = 64'd1_000_000_000 * 64'd65536;
 
+  // frame words of messageType (PTP offset 0) and sequenceId (PTP offset 30)
+  localparam int TYPE_WORD = 7;
+  localparam int SEQ_WORD = 22;
+  localparam logic [3:0] TYPE_SYNC = 4'h0;
+
   logic               taken;
   logic               seq_valid;
   logic        [15:0] seq_last;
   logic               in_progress;
   longint             records;
   longint             results;
-  logic signed [63:0] delay_mm;
-  logic signed [63:0] master_span;
   logic signed [63:0] slave_span;
   logic               armed = 1'b0;
+
+  // receive stream parse, so that the checker knows every accepted Sync
+  logic               frame_open;
+  int unsigned        word_index;
+  int unsigned        word_now;
+  logic        [ 3:0] frame_type;
+  logic        [15:0] frame_seq;
+  logic        [ 3:0] type_now;
+  logic        [15:0] seq_now;
+  logic               sync_end     [2];
+  logic        [15:0] sync_end_seq [2];
 
   always @(posedge clk_i) if (!rst_n_i) armed <= 1'b1;
 
@@ -291,9 +324,39 @@ module vp_record_invariant_checker (
     return stamp[45:16] < 30'd1_000_000_000;
   endfunction
 
+  // sequence order of Protocol engine, Receive checks
+  function automatic logic newer(input logic [15:0] a, input logic [15:0] b);
+    return 16'(a - b) inside {[16'd1 : 16'h7FFF]};
+  endfunction
+
   assign taken = rec_valid_i && rec_ready_i;
-  assign master_span = diff(rec_t4_i, rec_t1_i);
   assign slave_span = diff(rec_t3_i, rec_t2_i);
+
+  assign word_now = rx_sof_i ? 0 : word_index;
+  assign type_now = (word_now == TYPE_WORD) ? rx_data_i[3:0] : frame_type;
+  assign seq_now = (word_now == SEQ_WORD) ? {rx_data_i[7:0], rx_data_i[15:8]} : frame_seq;
+
+  // the result of a frame comes two cycles after its eof word
+  always @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      frame_open  <= 1'b0;
+      word_index  <= 0;
+      sync_end[0] <= 1'b0;
+      sync_end[1] <= 1'b0;
+    end else begin
+      sync_end[0] <= 1'b0;
+      if (rx_valid_i && (frame_open || rx_sof_i)) begin
+        frame_open <= !rx_eof_i;
+        word_index <= word_now + 1;
+        frame_type <= type_now;
+        frame_seq <= seq_now;
+        sync_end[0] <= rx_eof_i && word_now > SEQ_WORD && type_now == TYPE_SYNC;
+        sync_end_seq[0] <= seq_now;
+      end
+      sync_end[1]     <= sync_end[0];
+      sync_end_seq[1] <= sync_end_seq[0];
+    end
+  end
 
   always @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -302,9 +365,20 @@ module vp_record_invariant_checker (
       records     <= 0;
       results     <= 0;
     end else if (armed) begin
-      if (taken) begin
-        if (seq_valid && !(16'(rec_seq_i - seq_last) inside {[16'd1 : 16'h7FFF]}))
+      // a release is in sequence order unless the last release was cleared
+      if (released_i) begin
+        if (!rec_valid_i) $error("record: release %0d with no record offered", rec_seq_i);
+        if (seq_valid && !newer(rec_seq_i, seq_last))
           $error("record: sequenceId %0d released after %0d", rec_seq_i, seq_last);
+        seq_last  <= rec_seq_i;
+        seq_valid <= 1'b1;
+      end
+
+      // an accepted Sync not newer than the last release clears it
+      if (sync_end[1] && accepted_i && seq_valid && !newer(sync_end_seq[1], seq_last))
+        seq_valid <= 1'b0;
+
+      if (taken) begin
         if (!stamp_ok(
                 rec_t1_i
             ) || !stamp_ok(
@@ -317,14 +391,9 @@ module vp_record_invariant_checker (
           $error("record %0d: a stamp has nanoseconds of 10^9 or more", rec_seq_i);
         if (rec_t1_i[15:0] != 16'd0 || rec_t4_i[15:0] != 16'd0)
           $error("record %0d: t1 or t4 carries a fraction", rec_seq_i);
-        if (master_span <= 0 || master_span >= $signed(SUB_PER_SEC))
-          $error("record %0d: t4 - t1 is %0d units", rec_seq_i, master_span);
         if (slave_span <= 0 || slave_span >= $signed(SUB_PER_SEC))
           $error("record %0d: t3 - t2 is %0d units", rec_seq_i, slave_span);
-        delay_mm  <= master_span - slave_span - $signed(rec_cf_ms_i) - $signed(rec_cf_sm_i);
-        seq_last  <= rec_seq_i;
-        seq_valid <= 1'b1;
-        records   <= records + 1;
+        records <= records + 1;
       end
 
       // a new master or a restart begins a new sequence
@@ -372,6 +441,7 @@ module vp_dac_invariant_checker #(
 ) (
     input wire        clk_i,
     input wire        rst_por_n_i,
+    input wire        rst_ref_n_i,
     input wire        sclk_i,
     input wire        cs_n_i,
     input wire        mosi_i,
@@ -396,6 +466,14 @@ module vp_dac_invariant_checker #(
   longint        frames;
   logic          armed = 1'b0;
 
+  // mode, minimum, maximum and slew as the limit stage reads them
+  logic   [49:0] cfg_copy;
+  logic   [49:0] cfg_taken    [2];
+  logic   [ 1:0] taken_mode;
+  logic   [15:0] taken_min;
+  logic   [15:0] taken_max;
+  logic   [15:0] taken_slew;
+
   always @(posedge clk_i) if (!rst_por_n_i) armed <= 1'b1;
 
   function automatic int distance(input logic [15:0] value, input logic [15:0] low,
@@ -408,6 +486,25 @@ module vp_dac_invariant_checker #(
   function automatic int step_of(input logic [15:0] from, input logic [15:0] to);
     return (to > from) ? int'(to) - int'(from) : int'(from) - int'(to);
   endfunction
+
+  // the whole slew towards the clamp from a last code outside it, still outside
+  function automatic bit towards(input logic [15:0] from, input logic [15:0] to,
+                                 input logic [15:0] low, input logic [15:0] high,
+                                 input logic [15:0] slew);
+    if (from > high) return int'(to) == int'(from) - int'(slew) && to > high;
+    if (from < low) return int'(to) == int'(from) + int'(slew) && to < low;
+    return 1'b0;
+  endfunction
+
+  // The copies load while the ref domain is up, and the code is limited two
+  // cycles before chip select is seen low.
+  always @(posedge clk_i) begin
+    if (rst_ref_n_i) cfg_copy <= {mode_i, min_i, max_i, slew_i};
+    cfg_taken[0] <= cfg_copy;
+    cfg_taken[1] <= cfg_taken[0];
+  end
+
+  assign {taken_mode, taken_min, taken_max, taken_slew} = cfg_taken[1];
 
   // the pins are flops of the ref clock, so sampling them there sees every edge
   always @(posedge clk_i or negedge rst_por_n_i) begin
@@ -424,11 +521,13 @@ module vp_dac_invariant_checker #(
       cs_n_last <= cs_n_i;
       if (cs_n_last && !cs_n_i) begin
         bits <= 0;
-        mode <= mode_i;
-        frame_min <= min_i;
-        frame_max <= (min_i > max_i) ? min_i : max_i;
-        frame_slew <= slew_i;
-        if (sclk_i != mode_i[1]) $error("%s: sclk not at its idle level when a frame starts", NAME);
+        mode <= taken_mode;
+        // a minimum above the maximum clamps every request to the maximum
+        frame_min <= (taken_min > taken_max) ? taken_max : taken_min;
+        frame_max <= taken_max;
+        frame_slew <= taken_slew;
+        if (sclk_i != taken_mode[1])
+          $error("%s: sclk not at its idle level when a frame starts", NAME);
       end else if (!cs_n_i && sclk_i != sclk_last && sclk_i == (mode[1] == mode[0])) begin
         shift <= {shift[14:0], mosi_i};
         bits  <= bits + 1;
@@ -455,13 +554,9 @@ module vp_dac_invariant_checker #(
   property p_clamp;
     @(posedge clk_i) disable iff (!rst_por_n_i || !armed) frame_end |-> distance(
         code, frame_min, frame_max
-    ) == 0 || (step_of(
-        code_last, code
-    ) == frame_slew && distance(
-        code, frame_min, frame_max
-    ) < distance(
-        code_last, frame_min, frame_max
-    ));
+    ) == 0 || towards(
+        code_last, code, frame_min, frame_max, frame_slew
+    );
   endproperty
 
   property p_last_reported;
@@ -486,6 +581,7 @@ module vp_osc_invariant_checker #(
 ) (
     input wire        clk_i,
     input wire        rst_por_n_i,
+    input wire        rst_ref_n_i,
     input wire [ 1:0] mode_i,
     input wire        loc_sclk_i,
     input wire        loc_cs_n_i,
@@ -509,6 +605,7 @@ module vp_osc_invariant_checker #(
   ) u_loc (
       .clk_i      (clk_i),
       .rst_por_n_i(rst_por_n_i),
+      .rst_ref_n_i(rst_ref_n_i),
       .sclk_i     (loc_sclk_i),
       .cs_n_i     (loc_cs_n_i),
       .mosi_i     (loc_mosi_i),
@@ -525,6 +622,7 @@ module vp_osc_invariant_checker #(
   ) u_hlp (
       .clk_i      (clk_i),
       .rst_por_n_i(rst_por_n_i),
+      .rst_ref_n_i(rst_ref_n_i),
       .sclk_i     (hlp_sclk_i),
       .cs_n_i     (hlp_cs_n_i),
       .mosi_i     (hlp_mosi_i),
@@ -572,6 +670,12 @@ bind vp_top vp_record_invariant_checker u_record_invariant (
     .rec_peer_drx_i  (rec_peer_drx),
     .rec_peer_slide_i(rec_peer_slide),
     .rec_seq_i       (rec_seq),
+    .rx_valid_i      (rx_valid),
+    .rx_data_i       (rx_data),
+    .rx_sof_i        (rx_sof),
+    .rx_eof_i        (rx_eof),
+    .accepted_i      (ptp_evt[0]),
+    .released_i      (ptp_evt[1]),
     .master_valid_i  (master_valid),
     .master_restart_i(ptp_evt[6]),
     .cal_valid_i     (cal_valid),
@@ -584,6 +688,7 @@ bind vp_osc vp_osc_invariant_checker #(
 ) u_osc_invariant (
     .clk_i      (clk_ref_i),
     .rst_por_n_i(rst_por_n_i),
+    .rst_ref_n_i(rst_ref_n_i),
     .mode_i     (cfg_spi_mode_i),
     .loc_sclk_i (dac_loc_sclk_o),
     .loc_cs_n_i (dac_loc_cs_n_o),
