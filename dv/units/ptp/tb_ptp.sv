@@ -2602,6 +2602,23 @@ module tb_ptp #(
                             schedule_text(sent), schedule_text(plan)));
   endtask
 
+  // a slave's Delay_Req with the change in every cycle across it
+  task automatic slave_sweep(input cfg_set_t old_cfg, input cfg_set_t new_cfg, input bit drop_enable);
+    tx_frame_t plan[$];
+    tx_frame_t sent[$];
+    int last;
+    slave_trial(40, old_cfg, new_cfg, 0, plan);
+    $display("slave plan:%s", schedule_text(plan));
+    if (plan.size() != 1 || plan[0].tag != T_DREQ)
+      fail($sformatf("slave plan:%s", schedule_text(plan)));
+    last = plan[0].cycle + plan[0].data.size() / 2 + 1;
+    for (int change = 0; change <= last && change < 40; change++) begin
+      slave_trial(change, old_cfg, new_cfg, drop_enable, sent);
+      check_schedule("slave", change, sent, plan, drop_enable);
+      if (errors > 100) break;
+    end
+  endtask
+
   // every configuration input changes, all octets at once, in every cycle
   // from before the first pick to after the last word of each message type
   task automatic test_cfg_pick();
@@ -2628,16 +2645,7 @@ module tb_ptp #(
       end
     end
 
-    slave_trial(40, old_cfg, new_cfg, 0, plan);
-    $display("slave plan:%s", schedule_text(plan));
-    if (plan.size() != 1 || plan[0].tag != T_DREQ)
-      fail($sformatf("slave plan:%s", schedule_text(plan)));
-    last = plan[0].cycle + plan[0].data.size() / 2 + 1;
-    for (int change = 0; change <= last && change < 40; change++) begin
-      slave_trial(change, old_cfg, new_cfg, 0, sent);
-      check_schedule("slave", change, sent, plan, 0);
-      if (errors > 100) break;
-    end
+    slave_sweep(old_cfg, new_cfg, 0);
     cfg_apply(old_cfg);
     config_codecs();
   endtask
@@ -2668,16 +2676,7 @@ module tb_ptp #(
       end
     end
 
-    slave_trial(40, old_cfg, new_cfg, 0, plan);
-    $display("slave plan:%s", schedule_text(plan));
-    if (plan.size() != 1 || plan[0].tag != T_DREQ)
-      fail($sformatf("slave plan:%s", schedule_text(plan)));
-    last = plan[0].cycle + plan[0].data.size() / 2 + 1;
-    for (int change = 0; change <= last && change < 40; change++) begin
-      slave_trial(change, old_cfg, new_cfg, 1, sent);
-      check_schedule("slave", change, sent, plan, 1);
-      if (errors > 100) break;
-    end
+    slave_sweep(old_cfg, new_cfg, 1);
     cfg_apply(old_cfg);
     config_codecs();
   endtask
