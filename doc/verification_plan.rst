@@ -38,7 +38,9 @@ Bench                              What it checks                               
 ``dv/units/ptp``,                  codec of every message, every drop reason, line rate,    C model codec and assembler,
 ``dv/units/ptp_slave``             Delay_Resp queue, assembler rules, writers, timeouts,    tshark on a pcap
                                    the Delay_Req wait limit, the counterexamples of the
-                                   exchange protocol models
+                                   exchange protocol models, every field of a frame
+                                   against the inputs of its pick cycle while they and
+                                   the enable change (``cfg_pick``, ``disable_pick``)
 ``dv/units/tod``                   trim, steps, set, a waiting request replaced, PPS,       bench model written from the spec
                                    external capture, 10 MHz window
 ``dv/units/cal``                   delay and offset arithmetic, median and outliers,        C model calibration
