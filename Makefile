@@ -6,8 +6,9 @@ TOP        := vp_top
 BUILDS     := default slave
 FLIST_default := rtl/vp_default.f
 FLIST_slave   := rtl/vp_slave.f
-# the cold start at N = 2^14 takes about 12 minutes alone, so it runs in
-# test-long and not in ci
+# the cold start at N = 2^14 takes about 12 minutes alone and over 40 on a
+# loaded machine, so it runs in test-long, with a wall limit of 90 minutes,
+# and not in ci
 LONG_BENCHES := dv/top/two_node_n14/
 BENCHES    ?= $(filter-out $(LONG_BENCHES),$(sort $(dir $(wildcard dv/units/*/runs dv/top/*/runs))))
 # the vp_xpcs benches run in test and ci beside those of Vireo-PTP; coverage
@@ -83,7 +84,7 @@ coverage:
 	bash dv/coverage/run.sh $(BENCHES)
 
 test-long:
-	VP_RUN_TIMEOUT=1800 dv/run_all $(LONG_BENCHES)
+	VP_RUN_TIMEOUT=5400 dv/run_all $(LONG_BENCHES)
 
 model:
 	bash dv/model/murphi/run.sh
