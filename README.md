@@ -11,8 +11,12 @@ In release 1.0 every unit was laid out with every net routed, no router DRC
 violation and no negative slack at either corner, and nothing listed under
 Known issues corrupts data or hangs. This version adds to it a limit on how
 long a slave holds a Delay_Req, a rule for a software step during the
-master's alignment to the external PPS, and the first companion block,
-`vp_xpcs`, a timestamping 10GBASE-R PCS used alone (its own section below).
+master's alignment to the external PPS, frames whose fields are all taken
+when the frame is chosen, a link level crossing that an rx reset cannot
+raise, delay bounds on the DDMTD sampler taps with their sign-off, and the
+first companion block, `vp_xpcs`, a timestamping 10GBASE-R PCS used alone
+(its own section below). The units changed since release 1.0 were laid out
+again.
 
 ```
                   +---------------------------------- vp_top -----------------------------------+
@@ -43,7 +47,8 @@ the design review table `doc/design_review.rst` and the verification plan
   the averaged phase only while the phase at the stamp is known.
 - Master: two-step Sync and Follow_Up, Delay_Resp with a queue of two,
   Announce, and a calibration TLV in Signaling with the master epoch, the
-  fixed delays, the bit slide and the frequency trim.
+  fixed delays, the bit slide and the frequency trim. Every field of a frame
+  sent by either role is taken in the cycle in which the frame is chosen.
 - Slave: follows the first master, at most one Delay_Req per Sync (none
   while the other slot waits for its Delay_Resp, held back while its own
   frequency has just been moved, and given up after three beats, so t2 to t3
@@ -90,7 +95,7 @@ solvers, Icarus Verilog and the OpenROAD flow.
 | `make model` | the Murphi models of the exchange protocol (not in CI) |
 | `make synth` | OpenROAD flow synthesis of the whole design for IHP SG13G2, timing at both corners, the DDMTD tap and SFD capture figures against their budgets (`doc/architecture.rst`, Timing constraints) and the area per unit (not in CI) |
 | `make synth-xpcs` | the same for vp_xpcs from `syn/xpcs/config.mk` and `syn/xpcs/constraint.sdc`; fails on negative setup slack (not in CI) |
-| `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` (not in CI; half an hour to two hours a unit; `UNITS="vp_osc vp_tod"` picks units) |
+| `make pnr` | OpenROAD flow layout of each unit from `syn/config.mk` and `syn/constraint.sdc`, then the sign-off table of `syn/pnr_report.sh` with the DDMTD tap and SFD capture figures (not in CI; half an hour to two hours a unit; `UNITS="vp_osc vp_tod"` picks units) |
 | `make netlist` | the two-node gate-level test `dv/gate/tb_gate.sv` on the netlist of `make synth` in Icarus from an unknown state, and the same test on the RTL with the output traces compared (not in CI; run `make synth` first) |
 | `make test-long` | the cold start at N = 2^14 (not in CI) |
 
@@ -124,14 +129,13 @@ the detailed router leaves a half to a third of the violations it left before
 ## Measured results
 
 The simulation, coverage, proof and mutant figures below come from one
-`make ci` run on a fresh clone of commit 0dc2672, whose RTL is that of this
-version. The cold start at 2^14 comes from `make test-long` on commit 33aff91
-and was not run again: its RTL lacks the Delay_Req wait limit of vp_ptp_slave
-and the servo's rule for a step during EXT_STEP. Synthesis and the netlist
-check ran on commit 9e0750f and the layouts on commit c5fb827, with the RTL of
-release 1.0. Since then vp_ptp_slave, vp_ptp, vp_servo_fsm and vp_csr have
-changed (the Delay_Req wait limit, its counter and the step rule), and these
-were not synthesized or laid out again.
+`make ci` run on a fresh clone of commit 9b3d204, whose RTL is that of this
+version. Later commits fold two copies of a task of the ptp testbench into
+one (the ptp and ptp_slave benches were run again, 28 and 19 runs passed) and
+change documents and the wall limit of `make test-long`. Synthesis ran on
+commit 6bff302, and the netlist check and the cold start at 2^14 on commit
+9450c9d, both with the RTL and constraints of this version. The layouts are
+listed below with their commits.
 
 | Figure | Target | Measured | Make target (run) |
 | --- | --- | --- | --- |
@@ -141,6 +145,8 @@ were not synthesized or laid out again.
 | lock from cold start | 2,000 samples | 475 samples | `make test` (`two_node/target3`) |
 | relock after a 5 ms link loss in holdover | 500 samples, no step | 83 samples, no step | `make test` (`two_node/target3`) |
 | lock from cold start at 2^14 | 2,000 samples | 743 samples; time of day mean 0.1 ps, deviation 3.6 ps over 20 beats | `make test-long` (`two_node_n14/r7`) |
+| frame fields under a configuration write or a disable at every cycle across a frame, every message type of both roles | the old or the new value whole; the identity in force when the frame was chosen | every field of every frame as expected | `make test` (`ptp/cfg_pick`, `ptp/disable_pick`, `single_node/cfg_write_tlv`, `cfg_write_announce`, `cfg_disable_identity`, `cfg_disable_identity_slave`) |
+| link seen from ref across an rx reset asserted at 320 offsets of a ref cycle, with routing delays of 1.0, 1.3 and 1.6 ns and of 0.5, 7.5 and 15.5 ns modelled | no link rise until the next real relock | none; the relock seen within 5 ref edges | `make test` (`mac/rx_reset_skew`, `rx_reset_skew_wide`) |
 | coarse alignment after the first step | within +/-16 ns | PPS within +/-4 ps after the first step | `make test` (`two_node/e2e`) |
 | bad records reaching the servo over 10,000 exchanges with 5% faults | none | none; all 8,847 released records equal the model's | `make test` (`single_node/robust`) |
 | fine receive stamp error, rx clock 0.2 ppm off with the phase at the wrap | within 1 ns plus one average step | -0.098 ns worst at 2^10, -0.214 ns at 2^14 | `make test` (`stamp/wrap`, `stamp_n14/wrap`) |
@@ -151,83 +157,92 @@ were not synthesized or laid out again.
 | master PPS after a software step during EXT_STEP | as `r8_ext` | 7.97 ns and 7.95 ns after the external PPS on the two locks | `make test` (`two_node/r8_sw_step`, `servo/master_step_window`) |
 | slave PPS offset with a master trim of one unit | as the second target | mean 2.5 ps, deviation 3.5 ps | `make test` (`two_node/s3_trim`) |
 | master relock to the external reference after a 1 ms outage, and after a servo restart with the reference moved | locked again | 14.4 ms and 18.3 ms after the event; PPS output 8.0 ns after the external PPS, the time of day within 0.2 ns of it | `make test` (`two_node/r8_ext`, `r8_restart`) |
-| line and branch coverage of the Vireo-PTP RTL | 90% each | lines 99.6% (3,676 of 3,690), branches 99.2% (1,197 of 1,207), four exclusions | `make coverage` |
+| line and branch coverage of the Vireo-PTP RTL | 90% each | lines 99.6% (3,711 of 3,725), branches 99.2% (1,199 of 1,209), four exclusions | `make coverage` |
 | cover points of `doc/verification_plan.rst` hit | every point | 271 of 271 | `make coverage` |
 | formal proofs | every proof passes | 16 of 16; depths in `doc/verification_plan.rst` | `make formal` |
 | planted faults, units in `dv/mutants/ci_units` | every row killed, proved equivalent or waived with its reason | 99 rows (69 of Vireo-PTP, 30 of vp_xpcs): 86 killed, 13 proved equivalent, none waived | `make mutants` |
-| runs of `make test` | every run passes | 389 passed (254 of Vireo-PTP, 135 of vp_xpcs), 0 failed; `mac/rx_lost` fails and is listed in `dv/known_failures` (Known issues) | `make test` |
-| time of `make ci` | about 30 minutes on 8 cores | 3,361 s in `bash .ci/run` on 8 cores, which one two-job bench run shared for two minutes (Known issues) | `make ci` |
-| gate-level check of the whole design from an unknown state | exchange, registers and PPS pass; every control output known | passes in 1,131 cycles (87 s in Icarus); netlist and RTL outputs agree in all 1,120 traced cycles | `make netlist` |
-| layout of every unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corner | every unit | 8 of 8 units; worst setup 0.775 ns (vp_mac, ref, slow), worst hold 0.094 ns (vp_osc, ref, fast) | `make pnr` |
+| runs of `make test` | every run passes | 406 passed (271 of Vireo-PTP, 135 of vp_xpcs), 0 failed; `mac/rx_lost` fails and is listed in `dv/known_failures` (Known issues) | `make test` |
+| time of `make ci` | about 30 minutes on 8 cores | 3,147 s in `bash .ci/run` on 8 cores, which a layout, a synthesis and other simulations shared for its first 25 minutes (Known issues) | `make ci` |
+| gate-level check of the whole design from an unknown state | exchange, registers and PPS pass; every control output known | passes in 1,131 cycles (173 s in Icarus); netlist and RTL outputs agree in all 1,120 traced cycles | `make netlist` |
+| layout of every unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corner | every unit | 8 of 8 units; worst setup 0.223 ns (vp_dmtd, dmtd, slow, the bound of the sampler taps), worst hold 0.094 ns (vp_osc, ref, fast) | `make pnr` |
+| DDMTD tap skew against the ref tap in the layout of vp_dmtd (`doc/architecture.rst`, Alignment budget) | at most 0.5 ns at a corner, a change of at most 50 ps between the corners | rx -15 ps slow, -9 ps fast, change 6 ps; ext -19 ps slow, -13 ps fast, change 6 ps | `make pnr` (vp_dmtd) |
+| SFD count capture with the rx and ref clock latencies, layout of vp_mac | late at most 2.8 ns, early at least -2.8 ns | late 0.576 ns slow, 0.221 ns fast; early 0.220 ns slow, 0.090 ns fast | `make pnr` (vp_mac) |
 
-`make synth` on the whole default design gives 136,887 cells and
-2,159,799 um^2. Worst slack in ns, before clock-tree synthesis, where the
+`make synth` on the whole default design gives 139,323 cells and
+2,184,774 um^2. Worst slack in ns, before clock-tree synthesis, where the
 crossings are the maximum and minimum delays of the per-crossing
-constraints:
+constraints and of the DDMTD sampler taps:
 
 | Clock | Corner | Setup | Hold | Setup, crossings | Hold, crossings |
 | --- | --- | --- | --- | --- | --- |
-| clk_ref | slow | 7.381 | -0.074 | 1.507 | 0.301 |
-| clk_ref | fast | 7.824 | -0.203 | 1.799 | 0.128 |
+| clk_ref | slow | 7.470 | -0.074 | 2.307 | 0.301 |
+| clk_ref | fast | 7.824 | -0.203 | 2.599 | 0.128 |
 | clk_rx | slow | 11.013 | 0.288 | 7.459 | 0.319 |
 | clk_rx | fast | 11.127 | 0.123 | 7.779 | 0.135 |
-| clk_dmtd | slow | 10.363 | 0.288 | 15.362 | 0.317 |
-| clk_dmtd | fast | 13.649 | 0.123 | 15.741 | 0.135 |
+| clk_dmtd | slow | 10.363 | 0.288 | 0.313 | 0.247 |
+| clk_dmtd | fast | 13.649 | 0.123 | 0.427 | 0.135 |
 
-The negative hold is at output ports only (see Known issues). Area per unit
-from the same run, each unit with its submodules:
+The negative hold is at output ports only (see Known issues). The clk_dmtd
+crossing slack is that of the 0.5 ns bound of the sampler taps. With ideal
+clocks and no wires the taps read 0 ns in this run, and the SFD capture
+figures are 0.493 ns (slow) and 0.201 ns (fast) late, 0.309 ns and 0.131 ns
+early. Area per unit from the same run, each unit with its submodules:
 
 | Unit | Cells | Area (um^2) | Share |
 | --- | --- | --- | --- |
-| vp_mac | 7,211 | 165,521 | 7.7% |
-| vp_ptp | 21,394 | 396,703 | 18.4% |
-| vp_tod | 9,943 | 133,959 | 6.2% |
-| vp_dmtd | 15,944 | 255,460 | 11.8% |
-| vp_cal | 38,411 | 524,216 | 24.3% |
-| vp_servo | 23,124 | 332,172 | 15.4% |
-| vp_osc | 5,538 | 70,975 | 3.3% |
-| vp_csr | 15,306 | 280,339 | 13.0% |
+| vp_mac | 7,211 | 165,621 | 7.6% |
+| vp_ptp | 23,337 | 416,627 | 19.1% |
+| vp_tod | 9,963 | 134,266 | 6.1% |
+| vp_dmtd | 15,944 | 255,460 | 11.7% |
+| vp_cal | 38,411 | 524,216 | 24.0% |
+| vp_servo | 23,145 | 332,017 | 15.2% |
+| vp_osc | 5,538 | 70,975 | 3.2% |
+| vp_csr | 15,758 | 285,138 | 13.1% |
 | reset synchronizers and ties | 16 | 455 | 0.0% |
-| total | 136,887 | 2,159,799 | |
+| total | 139,323 | 2,184,774 | |
 
 Layout (`make pnr`, one unit at a time from `syn/config.mk` and
-`syn/constraint.sdc`, on commit c5fb827, whose RTL is that of this version).
-Figures are from `syn/pnr_report.sh`, slack in ns at the slow and fast
+`syn/constraint.sdc`). vp_mac and vp_dmtd ran on commit 6bff302, vp_ptp on
+commit d98f0fe, vp_servo and vp_csr on commit 2c5aa87, and vp_tod, vp_cal and
+vp_osc on commit c5fb827 of release 1.0. At each of these commits the unit's
+RTL, the include and library files it reads and the constraints that select
+its ports and pins are those of this version. Later commits changed other
+units, the sign-off scripts and constraint lines that match nothing in that
+unit. Figures are from `syn/pnr_report.sh`, slack in ns at the slow and fast
 corners. Setup includes the recovery and hold the removal checks of the
 synchronized resets:
 
 | Unit | Cells | Area (um^2) | Utilization | DRC | Unrouted | Setup, slow / fast | Hold, slow / fast | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| vp_mac | 8,724 | 185,397 | 39.4% | 0 | 0 | ref 0.775 / 1.494, rx 6.828 / 7.515 | ref 0.337 / 0.110, rx 0.460 / 0.190 | 1,988 s |
-| vp_ptp | 23,939 | 434,992 | 38.6% | 0 | 0 | ref 1.852 / 7.616 | ref 0.463 / 0.191 | 8,031 s |
+| vp_mac | 8,695 | 185,359 | 39.4% | 0 | 0 | ref 2.224 / 2.579, rx 6.823 / 7.511 | ref 0.322 / 0.108, rx 0.463 / 0.191 | 1,928 s |
+| vp_ptp | 25,661 | 464,897 | 39.4% | 0 | 0 | ref 2.076 / 7.659 | ref 0.461 / 0.190 | 5,514 s |
 | vp_tod | 10,315 | 141,255 | 37.0% | 0 | 0 | ref 6.144 / 9.265 | ref 0.341 / 0.158 | 2,923 s |
-| vp_dmtd | 16,286 | 263,152 | 36.8% | 0 | 0 | ref 6.641 / 9.450, dmtd 7.451 / 9.768 | ref 0.426 / 0.196, dmtd 0.387 / 0.160 | 5,411 s |
+| vp_dmtd | 16,283 | 262,847 | 36.8% | 0 | 0 | ref 6.186 / 9.251, dmtd 0.223 / 0.387 | ref 0.439 / 0.200, dmtd 0.314 / 0.192 | 3,456 s |
 | vp_cal | 40,099 | 566,445 | 37.8% | 0 | 0 | ref 1.505 / 5.293 | ref 0.461 / 0.191 | 8,885 s |
-| vp_servo | 24,665 | 354,964 | 37.5% | 0 | 0 | ref 5.204 / 8.914 | ref 0.463 / 0.190 | 6,957 s |
+| vp_servo | 24,900 | 356,426 | 37.3% | 0 | 0 | ref 6.230 / 9.319 | ref 0.402 / 0.188 | 5,093 s |
 | vp_osc | 5,583 | 70,987 | 35.8% | 0 | 0 | ref 5.403 / 9.931 | ref 0.309 / 0.094 | 1,751 s |
-| vp_csr | 18,077 | 308,869 | 38.9% | 0 | 0 | ref 1.266 / 7.378 | ref 0.282 / 0.194 | 8,874 s |
+| vp_csr | 18,490 | 313,630 | 38.8% | 0 | 0 | ref 1.760 / 7.540 | ref 0.319 / 0.193 | 7,629 s |
 
-The eight runs shared the 8 cores of one machine with each other and with
-simulations, with two to four threads each, so the run times are those of a
-loaded machine. In the crossing reports of the two units with more than one
-clock (vp_mac and vp_dmtd), every path between clocks meets its maximum and
-minimum delay at both corners.
+Each run shared the 8 cores of one machine with other layouts and with
+simulations, with two or three threads, so the run times are those of a
+loaded machine. The clk_dmtd setup slack of vp_dmtd is that of the 0.5 ns
+bound of the sampler taps. In the crossing reports of the two units with more
+than one clock (vp_mac and vp_dmtd), every path between clocks meets its
+maximum and minimum delay at both corners.
 
 ## Known issues
 
-- `make test-long`, `make synth`, `make netlist` and `make pnr` were not run
-  on the RTL of this version, whose vp_ptp_slave, vp_ptp, vp_servo_fsm and
-  vp_csr changed after release 1.0 (Measured results).
-- The synthesis and layout figures of Measured results were taken with the
-  DDMTD sampler taps cut by a false path and the SFD count held to 2 ns
-  without clock latency. The tap bounds, the latency-aware SFD bound and
-  their sign-off checks (`doc/architecture.rst`, Alignment budget and Timing
-  constraints) have been run up to clock-tree synthesis of vp_dmtd and vp_mac
-  only, not on a routed layout.
 - The design is laid out unit by unit (Build and test). The wiring between
   the units, the top-level reset synchronizers and the clock trees of the
   whole block have not been laid out or timed after routing. Each unit's
   ports that stay inside vp_top carry 30% of the period as their budget.
+  The DDMTD tap skews and the SFD capture figures of the sign-off cover the
+  paths inside vp_dmtd and vp_mac, not the wiring from the clock inputs of
+  vp_top to them, and `make synth` reads the taps as zero with ideal clocks.
+- The accuracy figures come from simulation with zero delays. The alignment
+  budget gives a third of the +/-150 ps to the change of the tap skews of
+  both nodes (`doc/architecture.rst`), and `two_node/target2` still checks the
+  whole +/-150 ps without them.
 - `mac/rx_lost` fails and is listed in `dv/known_failures`. With the ref
   clock reading far slower than the rx clock writes, outside the 62.5 MHz of
   the specification, a second end word that arrives while one waits loses
@@ -252,6 +267,9 @@ minimum delay at both corners.
     EXT_STEP and takes the step again from the next usable capture, so the
     stale step is corrected one PPS later (`doc/spec/servo.rst`,
     `servo/master_step_window`, `two_node/r8_sw_step`).
+  - The receive checks of vp_ptp compare the domain, the source MAC and the
+    TLV ids of a frame with the configuration as the frame arrives, so a
+    write of these registers during a received frame applies to that frame.
   - The cycle-phase rule of vp_cal assumes that the Sync correctionField
     carries only t1's fraction, which holds on this point-to-point link but
     not through a transparent clock.
@@ -284,10 +302,11 @@ minimum delay at both corners.
   clock-tree synthesis, where a flop drives a port with a -0.3 ns minimum
   output delay. Hold is repaired in the layout, where every unit has
   positive hold at both corners.
-- `make ci` took 3,361 s on 8 cores, over its half hour. Most of the growth
-  is the planted faults drawn in this version (56 rows, each a build of its
-  bench, about 60 CPU minutes) and the vp_xpcs benches, and the servo run
-  `master_step_window` (441 s with coverage) is among the last to finish.
+- `make ci` took 3,147 s on 8 cores, over its half hour, on a machine that a
+  layout, a synthesis and other simulations shared for its first 25 minutes. Most of the time is the
+  planted faults (99 rows, each a build of its bench), the vp_xpcs benches
+  and the long servo and exchange runs (`servo/master_step_window`,
+  `ptp_slave/held_slot_wrap`).
 - The reset value of CTRL.PPS_PERIOD is 0 and has no parameter, so a PPS at
   a programmed period needs one register write. Locking needs none
   (`two_node/noapb`).
@@ -367,7 +386,7 @@ synthesizes and times vp_xpcs (not in CI).
 
 The simulation figures come from the runs named below (seeds in the runs
 files), in one `make ci` run with the Vireo-PTP figures above. The figures of
-`make synth-xpcs` come from one run on commit 96c2598, with the RTL of this
+`make synth-xpcs` come from one run on commit 9450c9d, with the RTL of this
 version.
 
 | Figure | Target | Measured | Make target (run) |
@@ -389,22 +408,22 @@ version.
 | unit benches | every run passes | elastic 32, codec 12, gear 16, timestamp 21, csr 10, count crossing 8 | `make test` (`xpcs_*`) |
 | planted faults of vp_xpcs, 30 rows M70 to M99 | killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (M70, M77, M89, M95), none waived | `make mutants` |
 
-`make synth-xpcs` gives 94,357 cells and 2,211,098 um^2. Worst slack in ns
+`make synth-xpcs` gives 94,384 cells and 2,211,534 um^2. Worst slack in ns
 before clock-tree synthesis (crossings are the per-crossing maximum and
 minimum delays):
 
 | Clock | Corner | Setup | Hold | Setup, crossings | Hold, crossings |
 | --- | --- | --- | --- | --- | --- |
-| xgmii_clk | slow | 1.682 | -0.074 | 2.469 | 0.288 |
-| xgmii_clk | fast | 2.842 | -0.203 | 2.842 | 0.123 |
+| xgmii_clk | slow | 1.682 | -0.074 | 2.468 | 0.288 |
+| xgmii_clk | fast | 2.840 | -0.203 | 2.840 | 0.123 |
 | tx_clk | slow | 1.097 | -0.074 | 2.469 | 0.304 |
 | tx_clk | fast | 2.842 | -0.203 | 2.842 | 0.130 |
-| rx_clk | slow | 1.683 | 0.288 | 2.464 | 0.304 |
-| rx_clk | fast | 2.839 | 0.123 | 2.839 | 0.130 |
+| rx_clk | slow | 1.683 | 0.288 | 2.502 | 0.302 |
+| rx_clk | fast | 2.856 | 0.123 | 2.856 | 0.129 |
 
 ### Known issues of vp_xpcs
 
-- The block is 94,357 cells against the 20,000 to 40,000 of its plan. Most of
+- The block is 94,384 cells against the 20,000 to 40,000 of its plan. Most of
   it is storage built from flops behind `vp_ram_dp`: the two elastic FIFOs
   (about 14,000 cells each in words and items), the two rings of 16 times
   (about 4,200 cells each) and the receive timestamp unit's word delay. It has
@@ -421,5 +440,9 @@ minimum delays):
 - The V1 fix relies on the transmit FIFO's read side staying down longer
   than the 6 takes of the transmit pipeline. `vp_xpcs_top_checker` asserts 8
   takes and the runs saw 10 at least, about 3 takes to spare.
+- The elastic FIFOs stop their level thresholds in the cycle in which the
+  peer side's ready flag falls, as they stop their pops, so that a pointer
+  view taken during the peer's reset cannot insert or delete a column. No
+  run fails without this rule; it rests on reasoning about the crossing.
 - Events that are still crossing when CTRL.COUNT_CLEAR is written can be
   counted after the clear (up to 8 xgmii cycles).
