@@ -370,7 +370,7 @@ File                                     Lines         Branches
 ``rtl/vp_dmtd_pair.v``            79/79 100.0%     36/36 100.0%
 ``rtl/vp_dmtd_stamp.v``           51/51 100.0%     20/20 100.0%
 ``rtl/vp_mac.v``                  38/38 100.0%       9/10 90.0%
-``rtl/vp_mac_link.v``             45/45 100.0%     14/14 100.0%
+``rtl/vp_mac_link.v``             50/50 100.0%     16/16 100.0%
 ``rtl/vp_mac_rx.v``             223/223 100.0%     68/68 100.0%
 ``rtl/vp_mac_stamp.v``          114/114 100.0%     28/28 100.0%
 ``rtl/vp_mac_tx.v``             147/147 100.0%     46/46 100.0%
@@ -380,7 +380,7 @@ File                                     Lines         Branches
 ``rtl/vp_ptp_master.v``         129/129 100.0%     40/40 100.0%
 ``rtl/vp_ptp_rx.v``             260/260 100.0%   107/107 100.0%
 ``rtl/vp_ptp_slave.v``          247/247 100.0%      85/86 98.8%
-``rtl/vp_ptp_tx.v``             154/154 100.0%     24/24 100.0%
+``rtl/vp_ptp_tx.v``             184/184 100.0%     24/24 100.0%
 ``rtl/vp_servo.v``              179/179 100.0%     51/51 100.0%
 ``rtl/vp_servo_ext.v``           104/105 99.0%      31/32 96.9%
 ``rtl/vp_servo_fsm.v``           318/326 97.5%      89/92 96.7%
@@ -390,7 +390,7 @@ File                                     Lines         Branches
 ``rtl/vp_tod.v``                  61/61 100.0%     20/20 100.0%
 ``rtl/vp_tod_ext.v``              76/76 100.0%     22/22 100.0%
 ``rtl/vp_tod_step.v``             81/81 100.0%     22/22 100.0%
-whole RTL                      3676/3690 99.6%  1197/1207 99.2%
+whole RTL                      3711/3725 99.6%  1199/1209 99.2%
 =============================  ===============  ===============
 
 Invariants
