@@ -1883,13 +1883,33 @@ module tb_ptp #(
     cycles(100);
   endtask
 
+  // a whole exchange that must be the one released, with its own t1 and t4
+  task automatic released_exchange(input logic [15:0] seq, input int epoch, input int t1_back_ns,
+                                   input int dreq_wait, input bit [93:0] stale_t4,
+                                   input string stale_what);
+    tx_frame_t dreq;
+    bit [93:0] t1;
+    bit [93:0] t4;
+    send_sync(seq);
+    wait_tx(T_DREQ, dreq, dreq_wait, 0, tx_found);
+    void'(decode(ID_PEER, dreq.data));
+    t1 = tod_plus(-(t1_back_ns << 16));
+    send_fup(seq, t1, epoch);
+    cycles(10);
+    t4 = tod_plus('h0456);
+    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), t4, epoch);
+    cycles(100);
+    check_eq("released", evt_count[1], 1);
+    check_eq("record seq", rec_seq, seq);
+    if (rec_t1[93:16] != t1[93:16] || rec_t4[93:16] != t4[93:16])
+      fail($sformatf("record t1 %h t4 %h, the exchange sent %h and %h", rec_t1, rec_t4, t1, t4));
+    if (rec_t4[93:16] == stale_t4[93:16]) fail({"record completed with the t4 of ", stale_what});
+  endtask
+
   // Follow_Up timeout off: a slot with t4 and no t1 must be gone before its
   // Sync id comes round, or the Follow_Up of the new Sync completes it
   task automatic test_fup_off_wrap();
     int epoch;
-    tx_frame_t dreq;
-    bit [93:0] t1;
-    bit [93:0] t4;
     bit [93:0] stale_t4;
     bit [93:0] unused_t4;
     enable_role(0);
@@ -1913,20 +1933,7 @@ module tb_ptp #(
     check_eq("coarse discards", evt_count[7], 2);
 
     // Sync 0xFFF0 again, with its own exchange
-    send_sync(16'hFFF0);
-    wait_tx(T_DREQ, dreq, 20000, 0, tx_found);
-    void'(decode(ID_PEER, dreq.data));
-    t1 = tod_plus(-(900 << 16));
-    send_fup(16'hFFF0, t1, epoch);
-    cycles(10);
-    t4 = tod_plus('h0456);
-    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), t4, epoch);
-    cycles(100);
-    check_eq("released", evt_count[1], 1);
-    check_eq("record seq", rec_seq, 16'hFFF0);
-    if (rec_t1[93:16] != t1[93:16] || rec_t4[93:16] != t4[93:16])
-      fail($sformatf("record t1 %h t4 %h, the exchange sent %h and %h", rec_t1, rec_t4, t1, t4));
-    if (rec_t4[93:16] == stale_t4[93:16]) fail("record completed with the t4 of the old exchange");
+    released_exchange(16'hFFF0, epoch, 900, 20000, stale_t4, "the old exchange");
     check_eq("discards", evt_count[2], 4);
     check_eq("model discards", model_discard_steps, 4);
     check_eq("sequence drops", drop_count[D_SEQUENCE], 0);
@@ -2152,8 +2159,6 @@ module tb_ptp #(
   task automatic test_held_slot_wrap();
     int epoch;
     tx_frame_t dreq;
-    bit [93:0] t1;
-    bit [93:0] t4;
     bit [93:0] stale_t4;
     int dut_before;
     int model_before;
@@ -2203,20 +2208,7 @@ module tb_ptp #(
     // Sync 0xFFFF is newer than 0x8000, and Sync 0 comes round again
     exchange(16'hFFFF, epoch, 0, 1);
     cycles(100);
-    send_sync(16'h0000);
-    wait_tx(T_DREQ, dreq, 200, 0, tx_found);
-    void'(decode(ID_PEER, dreq.data));
-    t1 = tod_plus(-(800 << 16));
-    send_fup(16'h0000, t1, epoch);
-    cycles(10);
-    t4 = tod_plus('h0456);
-    send_dresp(int'(vpm_msg_get(ID_PEER, VPM_SEQ)), t4, epoch);
-    cycles(100);
-    check_eq("released", evt_count[1], 1);
-    check_eq("record seq", rec_seq, 16'h0000);
-    if (rec_t1[93:16] != t1[93:16] || rec_t4[93:16] != t4[93:16])
-      fail($sformatf("record t1 %h t4 %h, the exchange sent %h and %h", rec_t1, rec_t4, t1, t4));
-    if (rec_t4[93:16] == stale_t4[93:16]) fail("record completed with the t4 of the first Sync 0");
+    released_exchange(16'h0000, epoch, 800, 200, stale_t4, "the first Sync 0");
     check_eq("discards", evt_count[2], 16'h8003);
     check_eq("model discards", model_discard_steps, 16'h8003);
     check_eq("coarse discards", evt_count[7], 16'h8002);
