@@ -2439,6 +2439,19 @@ module tb_ptp #(
     end
   endtask
 
+  // frames of a trial, each checked against the inputs of its pick cycle,
+  // with cycles counted from the trial's base
+  task automatic collect_sent(cfg_set_t first, cfg_set_t next, longint base,
+                              ref tx_frame_t sent[$]);
+    sent.delete();
+    while (tx_done.size() > 0) begin
+      tx_frame_t t = tx_done.pop_front();
+      check_frame_config(t, first, next);
+      t.cycle = t.cycle - base;
+      sent.push_back(t);
+    end
+  endtask
+
   // The master run of one trial. With the enable high and the link down two
   // Delay_Req are queued, then from the link-up cycle (cycle 0) come
   // Signaling, both Delay_Resp, Sync, Follow_Up and Announce. In cycle
@@ -2490,13 +2503,7 @@ module tb_ptp #(
     cfg_enable = 0;
     cycles(10);
 
-    sent.delete();
-    while (tx_done.size() > 0) begin
-      tx_frame_t t = tx_done.pop_front();
-      check_frame_config(t, first, next);
-      t.cycle = t.cycle - base;
-      sent.push_back(t);
-    end
+    collect_sent(first, next, base, sent);
 
     // queued fields: both Delay_Resp, and the Follow_Up of the Sync
     begin
@@ -2560,13 +2567,7 @@ module tb_ptp #(
     if (tx_open) fail("frame still open at the end of a trial");
     cfg_enable = 0;
     cycles(10);
-    sent.delete();
-    while (tx_done.size() > 0) begin
-      tx_frame_t t = tx_done.pop_front();
-      check_frame_config(t, first, next);
-      t.cycle = t.cycle - base;
-      sent.push_back(t);
-    end
+    collect_sent(first, next, base, sent);
   endtask
 
   function automatic string schedule_text(tx_frame_t sent[$]);
