@@ -130,9 +130,9 @@ the detailed router leaves a half to a third of the violations it left before
 
 The simulation, coverage, proof and mutant figures below come from one
 `make ci` run on a fresh clone of commit 9b3d204, whose RTL is that of this
-version. Later commits fold two pairs of tasks of the ptp testbench into one
-task each (the ptp and ptp_slave benches were run again, 28 and 19 runs
-passed) and change documents and the wall limit of `make test-long`.
+version. Later commits fold three pairs of copied steps of the ptp testbench
+into one task each (the ptp and ptp_slave benches were run again, 28 and 19
+runs passed) and change documents and the wall limit of `make test-long`.
 Synthesis ran on commit 6bff302, and the netlist check and the cold start at
 2^14 on commit 9450c9d, both with the RTL and constraints of this version. The
 layouts are listed below with their commits.
