@@ -241,7 +241,8 @@ A master (``VP_MASTER_EN`` = 1 and CTRL.ROLE_MASTER set) leaves WAIT_HELPER
 when the helper is LOCKED, for FREE, or for EXT_FREQ when CTRL.EXTREF is set
 and the build has ``VP_EXTREF_EN``. FREE issues one local request of
 LOC_NOMINAL at the end of the update that enters it and then none, so only the
-helper loop runs. The ext loops run only on samples with ``smp_ext_ok``.
+helper loop runs. The ext loops run only on samples with ``smp_ext_ok``; a
+PPS capture is taken as the EXT_SETTLE and EXT_STEP rows say.
 
 ==============  ===================================================================
 State           Behaviour
@@ -265,7 +266,8 @@ EXT_STEP        Ext phase loop on ``ext_pos``. Once ``ext_sp`` has reached N/2
                 gives the step below. A zero step goes to TRACK, otherwise
                 ``step_req`` is raised and the machine goes to TRACK at once on
                 ``step_ack``, unless another step came first (External
-                reference alignment).
+                reference alignment). The capture is taken by the first
+                update after it, with or without ``smp_ext_ok``.
 TRACK           Ext phase loop on ``ext_pos`` and lock detection.
 HOLDOVER        As in the slave. Entered from EXT_FREQ to TRACK after
                 ``VP_EXT_LOST_BEATS`` (32) consecutive updates without

@@ -267,9 +267,10 @@ maximum and minimum delay at both corners.
     EXT_STEP and takes the step again from the next usable capture, so the
     stale step is corrected one PPS later (`doc/spec/servo.rst`,
     `servo/master_step_window`, `two_node/r8_sw_step`).
-  - The receive checks of vp_ptp compare the domain, the source MAC and the
-    TLV ids of a frame with the configuration as the frame arrives, so a
-    write of these registers during a received frame applies to that frame.
+  - The receive checks of vp_ptp compare the domain, the destination MAC
+    and the TLV ids of a frame with the configuration as the frame arrives,
+    so a write of these registers during a received frame applies to that
+    frame.
   - The cycle-phase rule of vp_cal assumes that the Sync correctionField
     carries only t1's fraction, which holds on this point-to-point link but
     not through a transparent clock.
