@@ -2612,13 +2612,24 @@ module tb_ptp #(
     end
   endtask
 
+  // a master's frames with the change in every cycle from first to last
+  task automatic master_sweep(input int first, input int last, input cfg_set_t old_cfg,
+                              input cfg_set_t new_cfg, input bit drop_enable,
+                              input tx_frame_t plan[$]);
+    tx_frame_t sent[$];
+    for (int change = first; change <= last; change++) begin
+      master_trial(change, old_cfg, new_cfg, drop_enable, sent);
+      check_schedule("master", change, sent, plan, drop_enable);
+      if (errors > 100) break;
+    end
+  endtask
+
   // every configuration input changes, all octets at once, in every cycle
   // from before the first pick to after the last word of each message type
   task automatic test_cfg_pick();
     cfg_set_t old_cfg = cfg_now();
     cfg_set_t new_cfg = cfg_flip(old_cfg, 1);
     tx_frame_t plan[$];
-    tx_frame_t sent[$];
     int last;
     model_on = 0;
 
@@ -2631,11 +2642,7 @@ module tb_ptp #(
         fail($sformatf("master plan:%s", schedule_text(plan)));
       last = plan[$].cycle + plan[$].data.size() / 2 + 1;
       if (last >= TRIAL_CYCLES) fail("master plan runs past the trial");
-      for (int change = -3; change <= last; change++) begin
-        master_trial(change, old_cfg, new_cfg, 0, sent);
-        check_schedule("master", change, sent, plan, 0);
-        if (errors > 100) break;
-      end
+      master_sweep(-3, last, old_cfg, new_cfg, 0, plan);
     end
 
     slave_sweep(old_cfg, new_cfg, 0);
@@ -2650,7 +2657,6 @@ module tb_ptp #(
     cfg_set_t old_cfg = cfg_now();
     cfg_set_t new_cfg = cfg_flip(old_cfg, 0);
     tx_frame_t plan[$];
-    tx_frame_t sent[$];
     int first;
     int last;
     model_on = 0;
@@ -2662,11 +2668,7 @@ module tb_ptp #(
         fail($sformatf("master plan:%s", schedule_text(plan)));
       first = plan[2].cycle - 3;
       last  = plan[4].cycle + plan[4].data.size() / 2 + 1;
-      for (int change = first; change <= last; change++) begin
-        master_trial(change, old_cfg, new_cfg, 1, sent);
-        check_schedule("master", change, sent, plan, 1);
-        if (errors > 100) break;
-      end
+      master_sweep(first, last, old_cfg, new_cfg, 1, plan);
     end
 
     slave_sweep(old_cfg, new_cfg, 1);
